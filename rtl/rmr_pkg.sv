@@ -1,0 +1,234 @@
+// Configuration, build constants and shared types of Remora-RAT.
+package rmr_pkg;
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned Width;            // slots per group and per ROB row
+    int unsigned IntArchRegs;      // x0 included
+    int unsigned FpArchRegs;
+    int unsigned IntPhysRegs;      // p0 included
+    int unsigned FpPhysRegs;
+    int unsigned RobRows;
+    int unsigned Snapshots;
+    int unsigned ShareEntries;
+    int unsigned CounterBits;
+    bit          MovElim;
+    bit          MemByp;
+    int unsigned PcBits;           // PC bits the predictor hashes
+    int unsigned HistBits;         // global history from the front end
+    int unsigned AddrBits;         // address bits the distance table hashes
+    int unsigned PayloadBits;      // opaque front-end payload per slot
+    int unsigned PredBaseEntries;
+    int unsigned PredTagEntries;   // per tagged table
+    int unsigned PredTagBits;
+    int unsigned PredShortHist;
+    int unsigned PredLongHist;
+    int unsigned SdtEntries;       // store distance table
+  } rmr_cfg_t;
+
+  // BUILDS
+  localparam rmr_cfg_t RmrCfgDefault = '{
+    Width:           6,
+    IntArchRegs:     32,
+    FpArchRegs:      32,
+    IntPhysRegs:     224,
+    FpPhysRegs:      192,
+    RobRows:         42,
+    Snapshots:       12,
+    ShareEntries:    32,
+    CounterBits:     3,
+    MovElim:         1'b1,
+    MemByp:          1'b1,
+    PcBits:          16,
+    HistBits:        16,
+    AddrBits:        16,
+    PayloadBits:     16,
+    PredBaseEntries: 1024,
+    PredTagEntries:  512,
+    PredTagBits:     8,
+    PredShortHist:   8,
+    PredLongHist:    16,
+    SdtEntries:      1024
+  };
+
+  localparam rmr_cfg_t RmrCfgPlain = '{
+    Width:           6,
+    IntArchRegs:     32,
+    FpArchRegs:      32,
+    IntPhysRegs:     224,
+    FpPhysRegs:      192,
+    RobRows:         42,
+    Snapshots:       12,
+    ShareEntries:    32,
+    CounterBits:     3,
+    MovElim:         1'b0,
+    MemByp:          1'b0,
+    PcBits:          16,
+    HistBits:        16,
+    AddrBits:        16,
+    PayloadBits:     16,
+    PredBaseEntries: 1024,
+    PredTagEntries:  512,
+    PredTagBits:     8,
+    PredShortHist:   8,
+    PredLongHist:    16,
+    SdtEntries:      1024
+  };
+
+  localparam rmr_cfg_t RmrCfgMovElim = '{
+    Width:           6,
+    IntArchRegs:     32,
+    FpArchRegs:      32,
+    IntPhysRegs:     224,
+    FpPhysRegs:      192,
+    RobRows:         42,
+    Snapshots:       12,
+    ShareEntries:    32,
+    CounterBits:     3,
+    MovElim:         1'b1,
+    MemByp:          1'b0,
+    PcBits:          16,
+    HistBits:        16,
+    AddrBits:        16,
+    PayloadBits:     16,
+    PredBaseEntries: 1024,
+    PredTagEntries:  512,
+    PredTagBits:     8,
+    PredShortHist:   8,
+    PredLongHist:    16,
+    SdtEntries:      1024
+  };
+
+  localparam rmr_cfg_t RmrCfgMemByp = '{
+    Width:           6,
+    IntArchRegs:     32,
+    FpArchRegs:      32,
+    IntPhysRegs:     224,
+    FpPhysRegs:      192,
+    RobRows:         42,
+    Snapshots:       12,
+    ShareEntries:    32,
+    CounterBits:     3,
+    MovElim:         1'b0,
+    MemByp:          1'b1,
+    PcBits:          16,
+    HistBits:        16,
+    AddrBits:        16,
+    PayloadBits:     16,
+    PredBaseEntries: 1024,
+    PredTagEntries:  512,
+    PredTagBits:     8,
+    PredShortHist:   8,
+    PredLongHist:    16,
+    SdtEntries:      1024
+  };
+
+  // Small enough for the proofs, so the register fields of the formal build
+  // use only their low bits.
+  localparam rmr_cfg_t RmrCfgFormal = '{
+    Width:           2,
+    IntArchRegs:     4,
+    FpArchRegs:      4,
+    IntPhysRegs:     12,
+    FpPhysRegs:      12,
+    RobRows:         4,
+    Snapshots:       2,
+    ShareEntries:    4,
+    CounterBits:     3,
+    MovElim:         1'b1,
+    MemByp:          1'b0,
+    PcBits:          4,
+    HistBits:        4,
+    AddrBits:        4,
+    PayloadBits:     2,
+    PredBaseEntries: 16,
+    PredTagEntries:  16,
+    PredTagBits:     4,
+    PredShortHist:   2,
+    PredLongHist:    4,
+    SdtEntries:      16
+  };
+
+  typedef enum int unsigned {
+    RmrBuildDefault = 0,
+    RmrBuildPlain   = 1,
+    RmrBuildMovElim = 2,
+    RmrBuildMemByp  = 3,
+    RmrBuildFormal  = 4
+  } rmr_build_e;
+
+  function automatic rmr_cfg_t rmr_build_cfg(rmr_build_e build);
+    case (build)
+      RmrBuildPlain:   return RmrCfgPlain;
+      RmrBuildMovElim: return RmrCfgMovElim;
+      RmrBuildMemByp:  return RmrCfgMemByp;
+      RmrBuildFormal:  return RmrCfgFormal;
+      default:         return RmrCfgDefault;
+    endcase
+  endfunction
+
+  // DERIVED WIDTHS
+  function automatic int unsigned rmr_max(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int unsigned rmr_bits(int unsigned n);
+    return (n > 1) ? $clog2(n) : 1;
+  endfunction
+
+  function automatic int unsigned rmr_preg_bits(rmr_cfg_t cfg);
+    return rmr_bits(rmr_max(cfg.IntPhysRegs, cfg.FpPhysRegs));
+  endfunction
+
+  function automatic int unsigned rmr_arch_bits(rmr_cfg_t cfg);
+    return rmr_bits(rmr_max(cfg.IntArchRegs, cfg.FpArchRegs));
+  endfunction
+
+  function automatic int unsigned rmr_row_bits(rmr_cfg_t cfg);
+    return rmr_bits(cfg.RobRows);
+  endfunction
+
+  function automatic int unsigned rmr_slot_bits(rmr_cfg_t cfg);
+    return rmr_bits(cfg.Width);
+  endfunction
+
+  // Holds 0 to Width.
+  function automatic int unsigned rmr_count_bits(rmr_cfg_t cfg);
+    return rmr_bits(cfg.Width + 1);
+  endfunction
+
+  function automatic int unsigned rmr_snap_bits(rmr_cfg_t cfg);
+    return rmr_bits(cfg.Snapshots);
+  endfunction
+
+  // Holds 0 to RobRows.
+  function automatic int unsigned rmr_row_count_bits(rmr_cfg_t cfg);
+    return rmr_bits(cfg.RobRows + 1);
+  endfunction
+
+  // Holds 0 to the larger free-list size.
+  function automatic int unsigned rmr_free_count_bits(rmr_cfg_t cfg);
+    return rmr_bits(rmr_max(cfg.IntPhysRegs - 1, cfg.FpPhysRegs) + 1);
+  endfunction
+
+  function automatic int unsigned rmr_share_count_bits(rmr_cfg_t cfg);
+    return rmr_bits(cfg.ShareEntries + 1);
+  endfunction
+
+  // SHARED ENCODINGS
+  typedef enum logic [2:0] {
+    RmrMemNone       = 3'd0,
+    RmrMemLd         = 3'd1,  // ld
+    RmrMemFld        = 3'd2,  // fld
+    RmrMemSd         = 3'd3,  // sd
+    RmrMemFsd        = 3'd4,  // fsd
+    RmrMemLoadOther  = 3'd5,  // narrower integer or FP load
+    RmrMemStoreOther = 3'd6   // narrower integer or FP store
+  } rmr_mem_e;
+
+  typedef enum logic {
+    RmrFlushException = 1'b0,
+    RmrFlushMismatch  = 1'b1
+  } rmr_flush_e;
+
+endpackage
