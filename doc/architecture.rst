@@ -1,0 +1,183 @@
+Remora-RAT architecture
+=======================
+
+Remora-RAT renames up to six µops a cycle in two stages and reclaims
+physical registers at commit. This note describes the design as built. The
+ports and the behaviour seen at them are specified in the interface
+specification (``interface.rst``), which is the reference where the two
+differ.
+
+We follow the sharing scheme of "Cost-Effective Physical Register Sharing"
+(sections on the in-flight shared register buffer and its users) for the
+features that are still to come. The plain build described here keeps the
+same row, log and recovery structure, so the features add to it without
+moving it.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Holds
+     - Job
+   * - ``rmr_rat``
+     - nothing
+     - top, wires the units
+   * - ``rmr_group_decode``
+     - nothing
+     - register fields and classes, moves, zero idioms, memory kinds,
+       branches, RAW and WAW links in the group
+   * - ``rmr_rename_pipe``
+     - skid buffer, R1, R2, last-group register, dispatch register
+     - stalls, R1 forwarding pointers, destination assignment, operand
+       select, log row, snapshot capture request, events
+   * - ``rmr_map_table``
+     - 31 integer and 32 FP mappings, 12 map snapshots
+     - 24 read ports, slot-ordered writes, mid-group capture, restore, walk
+       undo, copy from the architectural map
+   * - ``rmr_free_list`` (two)
+     - circular list, six-register window, head, tail, committed head, 12
+       head snapshots
+     - six pops and six releases a cycle
+   * - ``rmr_rename_log``
+     - 42 rows of six entries, row lengths, tail, commit position
+     - row allocation, commit position, cuts, three read ports
+   * - ``rmr_commit_map``
+     - C1 and C2 registers, architectural map
+     - releases, committed heads
+   * - ``rmr_recovery``
+     - snapshot valid bits, positions and resolved bits, recovery point,
+       state
+     - intake, acceptance, restore, walk, exception copy
+
+Block diagram
+-------------
+
+::
+
+   decode ──► skid ──► R1 ──────────────► R2 ──────────► dispatch reg ──► dispatch
+                      │ decode, links     │ assign, select
+                      │ map reads ◄───────┤ map write, capture
+                      │                   │ pops ◄──── free lists ◄── releases
+                      │                   └ log row write ──► rename log
+   commit ──► C1 (log read) ──► C2 (architectural map, releases, committed heads)
+   resolve, flush ──► recovery ──► restore, walk undo, cut, copy
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Accept
+     - The group goes into R1, or into the skid buffer when R1 cannot
+       advance. ``decode_ready_o`` is a flop that is high when the skid
+       buffer will be empty and no recovery is in progress.
+   * - R1
+     - Decode. In-group RAW and WAW links. 24 map reads (rs1, rs2, rs3 and
+       the old destination per slot). For every operand not produced in the
+       group, a pointer to the youngest writer in the group completing R2
+       this cycle, if any.
+   * - R2
+     - Destinations from the free-list windows in slot order. One select
+       per operand among this group's new registers, the last group's
+       registers and the registered map value. Map write, pops, log row
+       write, snapshot capture, dispatch register load.
+
+R1 advances only when R2 completes or is empty in the same cycle, so every
+pointer formed in R1 refers to the group completing R2 in that cycle. That
+group's destinations are kept in the last-group register for R2's use in
+the next cycle. R1 is recomputed every cycle from its register, so a group
+that waits in R1 always takes the map as it stands when it advances.
+
+R2 completes when both windows cover its allocations, a row is free and the
+dispatch register is empty or being emptied. A recovery accepted in a cycle
+lets the group in R2 complete that cycle, because its row and registers are
+undone by the restore or the walk. The skid buffer, R1, R2 and the dispatch
+register are then emptied at the end of the cycle.
+
+Free list
+---------
+
+Each list is an array of one slot per allocatable register with a head,
+tail and committed head, each carrying a wrap bit. The array is reset to the
+initial contents.
+
+R2 never reads the array. It uses a window of six flops, which holds
+``list[head + i]`` for the first ``window_count`` entries. The next window
+is formed from six array reads at ``head + 6 + i`` made from the registered
+head, beside R2, and a final mux by the pop count. When the window is not
+full the reads are made at ``head + i`` instead (refill mode), so registers
+released after the window was loaded enter it. Only entries below the
+count at the start of the cycle are taken as valid, so a register released
+at the end of cycle t enters the window at the end of t + 1. A head restore,
+return or copy empties the window, and the next cycle refills it, well
+before the next R2.
+
+Releases are compacted in lane order and written at the tail. The committed
+head advances by the allocations of committed µops. Twelve head snapshots
+hold the head after the branch's allocations.
+
+Rename log and rows
+-------------------
+
+Each row entry holds the destination's class and number, whether a register
+was allocated, and the new and old mappings. The log also holds the row
+lengths, the tail row, the commit position and the number of rows in
+flight.
+
+A row length counts the slots that have not been undone. A cut sets a row's
+length and moves the tail to just after it (or to it, for length zero). If
+every kept slot of the cut row has been committed, the row is freed and the
+commit position moves on. Commit accepted in the same cycle is applied
+first. Restore, walk and exception all use the same cut.
+
+The commit read port serves C1, and a second read port serves the walk.
+
+Commit
+------
+
+C1 holds the accepted request with its row and first slot, and reads the
+row. C2 holds the entries it read and, for each committed slot with a
+destination, writes the architectural map (the youngest slot wins), releases
+the old mapping unless it is p0, and advances the committed heads. The
+block never refuses a commit outside reset.
+
+Recovery
+--------
+
+The recovery unit keeps, for each snapshot, a valid bit, the branch
+position and a resolved bit, and an age matrix written at capture. A
+recovery point is (row, kept slots) and compares by age from the commit
+row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Work
+   * - Idle
+     - Resolved snapshots are freed. A request is accepted as the interface
+       specification states.
+   * - Restore
+     - The cycle after any acceptance. Snapshots whose branches are squashed
+       are freed. The nearest snapshot at or younger than the point, found
+       with the age matrix, restores the map and both heads, and the log is
+       cut after its branch. With no such snapshot nothing is restored.
+   * - Walk
+     - One row a cycle from the tail down. Each squashed slot gives its old
+       mapping back to the map (the oldest slot of the row wins), its
+       allocation back to its list's head, and the row is cut. The walk ends
+       with the point's own row.
+   * - Exception
+     - Waits until C1 and C2 are empty, copies the architectural map and
+       the committed heads, frees every snapshot and cuts the log at the
+       commit position.
+
+Any acceptance, in any state, enters Restore next. Because the tail has
+already moved back over the rows undone, a retarget walks on from there,
+and a snapshot chosen then is never younger than the rows already undone.

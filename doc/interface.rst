@@ -1,0 +1,662 @@
+Remora-RAT interface specification
+==================================
+
+Remora-RAT renames decode groups of up to six µops for a 64-bit RISC-V
+out-of-order core and reclaims physical registers when the µops that
+overwrite them commit. It sits between the front end and dispatch. The ROB,
+the schedulers and the load-store unit outside follow the ROB rows that the
+block assigns.
+
+This document states what is seen at the ports of ``rmr_rat``. A
+transaction-level model written from it alone must predict every dispatch
+response field by field. Where the order of two events is left free, this
+document says so.
+
+The block has one clock, ``clk_i``, at 400 MHz, and one active-low
+asynchronous reset, ``rst_ni``. It has no software-visible registers, so no
+register header is needed beyond the port structs below.
+
+Configuration
+-------------
+
+One struct, ``rmr_cfg_t`` in ``rmr_pkg``, sizes the block. The top takes it
+as the parameter ``Cfg``. The names used in this document are the struct's
+fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Meaning
+   * - ``Width``
+     - 6
+     - slots per decode group and per ROB row (written W below)
+   * - ``IntArchRegs``, ``FpArchRegs``
+     - 32, 32
+     - architectural registers per class, x0 included
+   * - ``IntPhysRegs``, ``FpPhysRegs``
+     - 224, 192
+     - physical registers per class, integer p0 included
+   * - ``RobRows``
+     - 42
+     - ROB rows (written R below)
+   * - ``Snapshots``
+     - 12
+     - branch snapshots
+   * - ``ShareEntries``, ``CounterBits``
+     - 32, 3
+     - sharing buffer entries and counter width
+   * - ``MovElim``, ``MemByp``
+     - 1, 1
+     - move elimination and memory bypass
+   * - ``PcBits``, ``HistBits``, ``AddrBits``
+     - 16, 16, 16
+     - PC bits, global history bits and address bits that the predictor hashes
+   * - ``PayloadBits``
+     - 16
+     - opaque payload carried from decode to dispatch
+   * - ``Pred*``, ``SdtEntries``
+     - see ``rmr_pkg``
+     - predictor and store distance table sizes
+
+The package names five builds: ``RmrCfgDefault`` (both features),
+``RmrCfgPlain`` (neither), ``RmrCfgMovElim``, ``RmrCfgMemByp`` and
+``RmrCfgFormal`` (two wide, four architectural and twelve physical registers
+per class, four rows, two snapshots, a four-entry buffer). The formal build
+uses only the low two bits of every register field.
+
+In this release the sharing buffer, move elimination and memory bypass are
+not built, so every build renames as the plain build does. The fields they
+drive (``move_elim``, ``byp_load`` and their events) are always zero. The
+known-issues list in this folder tracks them.
+
+Register name space
+-------------------
+
+Integer physical register 0 (p0) is the zero register. It is never
+allocated and never released. Every x0 source reads p0, and a zero idiom
+writes p0. The FP file has no zero register.
+
+At reset every integer architectural register maps to p0, and FP register
+fN maps to FP physical register N. The free lists start as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - List
+     - Slots
+     - Contents at reset, head first
+   * - integer
+     - ``IntPhysRegs`` − 1 (223)
+     - p1, p2, … p223
+   * - FP
+     - ``FpPhysRegs`` (192)
+     - p32, p33, … p191 (160 registers)
+
+Each list is a circular FIFO. Allocation takes registers from the head in
+order, and releases are appended at the tail in the order given under
+Commit. A recovery moves the head back, so the registers it gives back are
+handed out again in the same order as before. Because every allocatable
+register has its own slot, a list can never overflow.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk_i``
+     - in
+     - logic
+     - clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``decode_valid_i``, ``decode_ready_o``
+     - in, out
+     - logic
+     - decode handshake
+   * - ``decode_req_i``
+     - in
+     - ``decode_req_t``
+     - decode group
+   * - ``dispatch_valid_o``, ``dispatch_ready_i``
+     - out, in
+     - logic
+     - dispatch handshake
+   * - ``dispatch_rsp_o``
+     - out
+     - ``dispatch_rsp_t``
+     - renamed group
+   * - ``resolve_valid_i``, ``resolve_ready_o``
+     - in, out
+     - logic [1:0]
+     - two resolve lanes
+   * - ``resolve_req_i``
+     - in
+     - ``resolve_req_t [1:0]``
+     - branch outcomes
+   * - ``commit_valid_i``, ``commit_ready_o``
+     - in, out
+     - logic
+     - commit handshake
+   * - ``commit_req_i``
+     - in
+     - ``commit_req_t``
+     - µops to commit
+   * - ``flush_valid_i``, ``flush_ready_o``
+     - in, out
+     - logic
+     - flush handshake
+   * - ``flush_req_i``
+     - in
+     - ``flush_req_t``
+     - exception or bypass mismatch
+   * - ``event_o``
+     - out
+     - ``event_t``
+     - event counts of the cycle
+   * - ``status_o``
+     - out
+     - ``status_t``
+     - occupancy
+
+Every struct is a type parameter of the top with a default built from
+``Cfg``. The fields below are listed in declaration order, so the first one
+is the most significant in the packed value. A transfer takes place on a
+rising edge at which valid and ready are both high.
+
+Decode
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``decode_req_t``
+     - Width
+     - Meaning
+   * - ``slot[W-1:0].valid``
+     - 1
+     - slot holds a µop; the valid slots form a prefix and slot 0 is valid
+   * - ``slot[].insn``
+     - 32
+     - instruction word; compressed instructions arrive expanded
+   * - ``slot[].pc``
+     - ``PcBits``
+     - PC bits for the predictor
+   * - ``slot[].low_conf``
+     - 1
+     - low-confidence branch; ignored on a µop that is no branch
+   * - ``slot[].payload``
+     - ``PayloadBits``
+     - carried unchanged to dispatch
+   * - ``history``
+     - ``HistBits``
+     - global history of the group
+
+``decode_ready_o`` is driven by a flop. It is low in reset, low from the
+cycle after a recovery is accepted until the recovery ends, and low while
+the skid buffer is full. Each accepted group becomes one ROB row, even when
+it has fewer than W µops.
+
+Instruction classes
+~~~~~~~~~~~~~~~~~~~
+
+The block reads register fields only from the encodings below. Any other
+encoding is renamed with no source and no destination. ``rd``, ``rs1``,
+``rs2`` and ``rs3`` are bits [11:7], [19:15], [24:20] and [31:27].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode (bits [6:0])
+     - Instructions
+     - Destination
+     - Sources
+   * - 0110111, 0010111
+     - lui, auipc
+     - int rd
+     - none
+   * - 1101111
+     - jal
+     - int rd
+     - none
+   * - 1100111
+     - jalr (branch)
+     - int rd
+     - int rs1
+   * - 1100011
+     - conditional branches (branch)
+     - none
+     - int rs1, rs2
+   * - 0000011
+     - integer loads
+     - int rd
+     - int rs1
+   * - 0100011
+     - integer stores
+     - none
+     - int rs1, rs2
+   * - 0010011, 0011011
+     - OP-IMM, OP-IMM-32
+     - int rd
+     - int rs1
+   * - 0110011, 0111011
+     - OP, OP-32 (M included)
+     - int rd
+     - int rs1, rs2
+   * - 0101111
+     - AMO, lr, sc
+     - int rd
+     - int rs1, rs2
+   * - 1110011
+     - csrrw, csrrs, csrrc (funct3 001 to 011)
+     - int rd
+     - int rs1
+   * - 1110011
+     - csrrwi, csrrsi, csrrci (funct3 101 to 111)
+     - int rd
+     - none
+   * - 0000111
+     - FP loads
+     - FP rd
+     - int rs1
+   * - 0100111
+     - FP stores
+     - none
+     - int rs1, FP rs2
+   * - 1000011, 1000111, 1001011, 1001111
+     - fused multiply-add
+     - FP rd
+     - FP rs1, rs2, rs3
+   * - 1010011
+     - OP-FP, by bits [31:27] as below
+     -
+     -
+
+.. list-table::
+   :header-rows: 1
+
+   * - OP-FP bits [31:27]
+     - Instructions
+     - Destination
+     - Sources
+   * - 00000, 00001, 00010, 00011, 00100, 00101
+     - fadd, fsub, fmul, fdiv, fsgnj*, fmin/fmax
+     - FP rd
+     - FP rs1, rs2
+   * - 01011, 01000
+     - fsqrt, fcvt between FP formats
+     - FP rd
+     - FP rs1
+   * - 10100
+     - feq, flt, fle
+     - int rd
+     - FP rs1, rs2
+   * - 11000, 11100
+     - fcvt to integer, fmv.x.*, fclass
+     - int rd
+     - FP rs1
+   * - 11010, 11110
+     - fcvt from integer, fmv.*.x
+     - FP rd
+     - int rs1
+
+An integer destination that is x0 is no destination. A source that is x0
+reads p0. fence, fence.i, ecall, ebreak and other SYSTEM encodings have no
+registers.
+
+The decoder also marks these µops:
+
+- **Branch**: every conditional branch and every jalr.
+- **Zero idiom**: an integer µop whose result is zero whatever its sources
+  hold, with a destination: addi, addiw, ori, xori with rs1 = x0 and
+  immediate 0; andi with rs1 = x0 or immediate 0; add, addw, or, xor, sub,
+  subw with rs1 = rs2 = x0; xor, sub, subw with rs1 = rs2; and with rs1 = x0
+  or rs2 = x0; lui with immediate 0.
+- **Move**: ``addi rd, rs, 0``, ``add rd, rs, x0``, ``add rd, x0, rs``,
+  ``or rd, rs, x0``, ``or rd, x0, rs`` with rs ≠ x0, and ``fsgnj.d rd, rs,
+  rs``. addiw is no move because it sign-extends, and fsgnj.s is no move
+  because an input that is not NaN-boxed becomes the canonical NaN. A move
+  whose source is x0 is a zero idiom.
+- **Memory kind**: ld, fld, sd and fsd by name. Narrower loads and stores
+  of either class are other loads and other stores.
+
+Renaming
+~~~~~~~~
+
+Groups are renamed in the order they were accepted, and the µops of a group
+in slot order. For each µop in that order:
+
+1. Every source is given the mapping of its architectural register as left
+   by all older µops, older slots of the same group included. An x0 source
+   gets p0.
+2. A zero idiom with a destination maps it to p0 and takes no register.
+3. Any other µop with a destination takes the next register of its class's
+   free list and maps its destination to it.
+
+A group is renamed whole or not at all. It waits while either list holds
+fewer registers than the group takes, while no row is free, or while the
+dispatch register is full. A register released by a commit accepted in
+cycle t can be allocated by a group that completes renaming in cycle t + 4
+or later. The order of allocation does not depend on these waits.
+
+The first group after reset takes row 0, and each later group the next row,
+wrapping from R − 1 to 0. A recovery sets the next row as stated under
+Recovery. A row is free again once its last µop has been committed or
+squashed. Up to R rows are in flight.
+
+Snapshots
+~~~~~~~~~
+
+A group takes at most one snapshot, for its oldest slot that is a branch with
+``low_conf`` set. It takes the lowest-numbered snapshot id that is free at
+the start of the cycle in which the group completes renaming. If none is
+free, the branch is renamed without one and the event ``snap_unavailable``
+is raised. The snapshot holds the state just after its branch: the map with
+the writes of the branch and older slots of its group, and each list's head
+after their allocations.
+
+A group completes renaming in the cycle before its dispatch response first
+shows valid.
+
+A snapshot is freed when:
+
+- a resolve of its branch, correct or mispredicted, arrives while the branch
+  is not squashed. If a recovery is in progress or is accepted in that
+  cycle, the free waits until the recovery ends, and it is done before the
+  next group completes renaming. Otherwise the id is free from the next
+  cycle.
+- a recovery squashes its branch;
+- an exception is accepted.
+
+Dispatch
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``dispatch_rsp_t``
+     - Width
+     - Meaning
+   * - ``row``
+     - log2(R)
+     - ROB row of the group
+   * - ``slot[W-1:0].valid``
+     - 1
+     - slot holds a µop; the same slots as at decode
+   * - ``slot[].rd``
+     - operand
+     - destination
+   * - ``slot[].rs1``, ``rs2``, ``rs3``
+     - operand
+     - sources
+   * - ``slot[].move_elim``
+     - 1
+     - eliminated move (MOVELIM builds only)
+   * - ``slot[].zero_idiom``
+     - 1
+     - zero idiom; ``rd`` is p0
+   * - ``slot[].byp_load``
+     - 1
+     - bypassed load (MEMBYP builds only)
+   * - ``slot[].snap_valid``, ``snap_id``
+     - 1, log2(``Snapshots``)
+     - the snapshot taken for this slot
+   * - ``slot[].payload``
+     - ``PayloadBits``
+     - payload from decode
+
+An operand is ``{valid, fp, preg}``: it is valid when the µop has that
+register (an x0 source included), ``fp`` is its class and ``preg`` the
+physical register. A µop without a destination has ``rd.valid`` low. Fields
+of invalid slots and of invalid operands are zero.
+
+``dispatch_valid_o`` comes from the dispatch register. The response holds
+still while ``dispatch_ready_i`` is low, unless a recovery is accepted, which
+empties the register at the end of that cycle.
+
+Commit
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``commit_req_t``
+     - Width
+     - Meaning
+   * - ``count``
+     - log2(W + 1)
+     - µops committed, 1 to W
+   * - ``slot[W-1:0].pc``
+     - ``PcBits``
+     - PC bits of each committed µop
+   * - ``slot[].addr``
+     - ``AddrBits``
+     - address bits of each committed load or store
+   * - ``history``
+     - ``HistBits``
+     - history of the group
+
+``commit_ready_o`` is high outside reset. A commit names the next ``count``
+µops from the commit position, within the commit row and never past the
+µops of that row that are not squashed. The commit position starts at row 0,
+slot 0, and passes to the next row, slot 0, when the last µop of the row
+commits.
+
+A commit accepted in cycle t releases, at the end of cycle t + 2, the old
+mapping of every committed µop with a destination, unless that mapping is
+p0. Releases are appended to their lists in slot order. The same cycle
+updates the architectural map and each list's committed head, which is the
+list position just after the registers allocated by committed µops. The
+commit's row is free for renaming from cycle t + 1 when its last µop
+commits.
+
+Resolve
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``resolve_req_t``
+     - Width
+     - Meaning
+   * - ``row``, ``slot``
+     - log2(R), log2(W)
+     - position of the branch
+   * - ``snap_valid``, ``snap_id``
+     - 1, log2(``Snapshots``)
+     - the snapshot given to the branch at dispatch
+   * - ``mispredict``
+     - 1
+     - the branch was mispredicted
+
+``resolve_ready_o`` is high outside reset. A branch is resolved once. A
+mispredict requests a recovery to the point just after the branch. A
+resolve of a branch squashed by a recovery may arrive in the cycle that
+recovery is accepted or while it is in progress, and is ignored. It must not
+arrive after that recovery ends.
+
+Flush
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of ``flush_req_t``
+     - Width
+     - Meaning
+   * - ``kind``
+     - 1
+     - 0 for an exception, 1 for a bypass mismatch
+   * - ``row``, ``slot``
+     - log2(R), log2(W)
+     - position of the faulting µop or of the load
+
+``flush_ready_o`` is high outside reset. An exception names the µop at the
+commit position after that cycle's commit, and squashes it and every younger
+µop. A bypass mismatch squashes the load and every younger µop.
+
+Recovery
+--------
+
+A recovery point is written (r, k): row r keeps its first k slots, and every
+later slot of row r and every younger row is squashed. A mispredicted branch
+at (r, s) gives (r, s + 1). A mismatching load or an excepting µop at (r, s)
+gives (r, s). With k = 0 the whole of row r is squashed, so a mismatch in
+slot 0 of the oldest row squashes every row in flight.
+
+Points are ordered by (age(r), k), where age(r) = (r − c) mod R and c is
+the commit row at the start of the cycle. A position (r', s') is squashed by
+(r, k) when age(r') > age(r), or r' = r and s' ≥ k.
+
+Acceptance
+~~~~~~~~~~
+
+In each cycle the block takes the oldest point among the valid mispredict
+resolves and the flush. Ties go to the flush, then lane 0, then lane 1. The
+point is accepted when no recovery is in progress, or when it is older than
+the point of the recovery in progress. A point at or younger than it is
+ignored.
+
+State after a recovery
+~~~~~~~~~~~~~~~~~~~~~~
+
+After a recovery to (r, k) the block is as if only the µops up to the point
+had been renamed:
+
+- the map holds the mappings left by the last kept µop;
+- each list's head is just after the registers the kept µops allocated, so
+  the registers of squashed µops are handed out again in their earlier
+  order;
+- the next group takes row r + 1 when k > 0, and row r when k = 0;
+- if every kept µop of row r has already been committed, row r is free, and
+  the commit position is (r + 1, 0) for k > 0, or (r, 0) for k = 0;
+- every snapshot whose branch is squashed is free. A snapshot whose branch is
+  the µop before the point stays, unless its branch has resolved.
+
+An exception leaves the same state, with the map copied from the
+architectural map, the heads from the committed heads, and every snapshot
+free.
+
+Groups accepted at decode and not yet dispatched when a recovery is
+accepted are discarded, including a group accepted in that cycle. A group
+whose dispatch completes in the cycle of acceptance is dispatched, and the
+ROB squashes it by its position.
+
+Timing of a recovery
+~~~~~~~~~~~~~~~~~~~~
+
+Let a recovery be accepted in cycle t. Cycle t + 1 restores the nearest
+snapshot whose point is at or younger than (r, k), if there is one. The walk
+then undoes, one row a cycle, each row that still holds squashed µops,
+youngest first. ``decode_ready_o`` is low from t + 1 and high again at
+t + 2 + n, where n is the number of rows walked. With a snapshot taken at the
+mispredicted branch itself, n = 0 and the first correct-path group can be
+accepted two cycles after the resolve.
+
+An exception waits until the commits accepted before it have reached the
+architectural map, then copies it. ``decode_ready_o`` is high again no later
+than t + 4.
+
+A point older than the recovery in progress retargets it. The new point is
+restored in the cycle after its acceptance, from a snapshot between it and
+the rows already undone if there is one, and the walk goes on from the
+youngest row not yet undone. No row is undone twice.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two mispredicts and a flush in one cycle
+     - the oldest point wins; the others are ignored, and their snapshots
+       are freed only if unsquashed as stated under Snapshots
+   * - Mispredict at the point of the recovery in progress
+     - ignored as a recovery; its snapshot is freed when the recovery ends
+   * - Correct resolve during a recovery
+     - frees its snapshot when the recovery ends, unless squashed
+   * - Exception during a branch walk
+     - taken over: copy from the architectural map; rows already undone are
+       not undone again
+   * - Commit during a branch walk
+     - allowed; commit reads rows older than the point, the walk rows at or
+       above it
+   * - Commit of the last kept µop of row r while row r is being cut
+     - the row is freed and the commit position moves to the next row,
+       whichever happens first
+   * - Commit during an exception recovery
+     - not allowed after the flush cycle
+   * - Decode group and recovery in one cycle
+     - the group is discarded
+   * - Dispatch and recovery in one cycle
+     - the dispatch completes; the ROB squashes it by position
+   * - Resolve of a squashed branch
+     - ignored, and allowed only until the squashing recovery ends
+
+Events and status
+-----------------
+
+``event_o`` gives counts for the current cycle. All are zero in reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``renamed``
+     - µops of the group completing renaming
+   * - ``move_eligible``, ``move_eliminated``
+     - moves among them, and moves eliminated
+   * - ``zero_idiom``
+     - zero idioms among them
+   * - ``predecline_*``, ``decline_*``
+     - share requests declined before or at the buffer, by cause
+   * - ``trim``
+     - a buffer entry was trimmed
+   * - ``byp_predicted``, ``byp_made``, ``byp_declined``, ``byp_mismatch``
+     - bypass predictions, bypasses, declined bypasses, mismatch flushes
+       accepted
+   * - ``snap_taken``, ``snap_unavailable``
+     - a snapshot was taken; a low-confidence branch found none free
+   * - ``walk_cycle``
+     - a row was walked
+   * - ``stall_int_regs``, ``stall_fp_regs``, ``stall_row``,
+       ``stall_dispatch``
+     - a group in R2 waits for integer registers, FP registers, a row, or
+       the dispatch register; every cause that holds is raised
+   * - ``stall_recovery``
+     - decode is held off by a recovery
+   * - ``train_dropped``
+     - predictor trainings dropped
+
+``status_o`` gives ``int_free`` and ``fp_free`` (registers on each list at
+the start of the cycle), ``rows_used`` (rows in flight), ``share_used``
+(buffer entries in use), ``recovering`` (a recovery is in progress) and
+``commit_busy`` (a commit is between acceptance and the end of its C2
+cycle). After a drain, with every µop committed and the commit pipeline
+empty, ``int_free`` is 223 less the number of distinct integer registers other
+than p0 that the architectural map names, and ``fp_free`` is 192 less the
+number of distinct FP registers it names.
+
+Reset
+-----
+
+The block has one clock domain, so a reset applies to all of it. While
+``rst_ni`` is low every ready and valid output is low, and no transfer is
+accepted. Reset leaves the maps and lists as stated under Register name
+space, row 0 as both the next row and the commit position, every snapshot
+free and no recovery in progress. Every ready output is driven by a flop that
+rises at the first clock edge at which ``rst_ni`` is high, so a transfer can
+be made in the first cycle after reset. State that reset does not clear
+(the rename log contents and snapshot contents) is never read before it is
+written.
