@@ -219,7 +219,7 @@ module rmr_rat
   log_entry_t [W-1:0]            c1_entry;
   logic [RowBits-1:0]            walk_row;
   log_entry_t [W-1:0]            walk_entry;
-  logic [CountBits-1:0]          walk_len;
+  logic [Cfg.RobRows-1:0][CountBits-1:0] row_len;
   logic                          cut;
   logic [RowBits-1:0]            cut_row;
   logic [CountBits-1:0]          cut_len;
@@ -395,7 +395,7 @@ module rmr_rat
     .c1_entry_o     (c1_entry),
     .walk_row_i     (walk_row),
     .walk_entry_o   (walk_entry),
-    .walk_len_o     (walk_len),
+    .row_len_o      (row_len),
     .cut_i          (cut),
     .cut_row_i      (cut_row),
     .cut_len_i      (cut_len)
@@ -454,7 +454,7 @@ module rmr_rat
     .snap_slot_i    (snap_capture_slot),
     .walk_row_o     (walk_row),
     .walk_entry_i   (walk_entry),
-    .walk_len_i     (walk_len),
+    .row_len_i      (row_len),
     .kill_o         (rec_kill),
     .busy_o         (rec_busy),
     .busy_next_o    (rec_busy_next),

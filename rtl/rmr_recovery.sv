@@ -39,7 +39,7 @@ module rmr_recovery
 
   output logic [RowBits-1:0]         walk_row_o,
   input  log_entry_t [W-1:0]         walk_entry_i,
-  input  logic [CountBits-1:0]       walk_len_i,
+  input  logic [Cfg.RobRows-1:0][CountBits-1:0] row_len_i,
 
   output logic                       kill_o,
   output logic                       busy_o,

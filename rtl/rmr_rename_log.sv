@@ -29,7 +29,7 @@ module rmr_rename_log
 
   input  logic [RowBits-1:0]      walk_row_i,
   output log_entry_t [W-1:0]      walk_entry_o,
-  output logic [CountBits-1:0]    walk_len_o,
+  output logic [Cfg.RobRows-1:0][CountBits-1:0] row_len_o,
 
   input  logic                    cut_i,
   input  logic [RowBits-1:0]      cut_row_i,
@@ -42,5 +42,5 @@ module rmr_rename_log
   assign commit_slot_o = '0;
   assign c1_entry_o = '0;
   assign walk_entry_o = '0;
-  assign walk_len_o = '0;
+  assign row_len_o = '0;
 endmodule
