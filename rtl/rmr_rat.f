@@ -1,9 +1,9 @@
-rmr_pkg.sv
-rmr_group_decode.sv
-rmr_map_table.sv
-rmr_free_list.sv
-rmr_rename_log.sv
-rmr_commit_map.sv
-rmr_recovery.sv
-rmr_rename_pipe.sv
-rmr_rat.sv
+rtl/rmr_pkg.sv
+rtl/rmr_group_decode.sv
+rtl/rmr_map_table.sv
+rtl/rmr_free_list.sv
+rtl/rmr_rename_log.sv
+rtl/rmr_commit_map.sv
+rtl/rmr_recovery.sv
+rtl/rmr_rename_pipe.sv
+rtl/rmr_rat.sv
