@@ -2,7 +2,8 @@
 module rmr_rat
   import rmr_pkg::*;
 #(
-  parameter rmr_cfg_t Cfg = RmrCfgDefault,
+  parameter int unsigned Build = RmrBuildDefault,  // a named build; Cfg can also be given whole
+  parameter rmr_cfg_t    Cfg   = rmr_build_cfg(rmr_build_e'(Build)),
 
   localparam int unsigned W              = Cfg.Width,
   localparam int unsigned PregBits       = rmr_preg_bits(Cfg),
