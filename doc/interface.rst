@@ -550,6 +550,14 @@ accepted are discarded, including a group accepted in that cycle. A group
 whose dispatch completes in the cycle of acceptance is dispatched, and the
 ROB squashes it by its position.
 
+A group that completes renaming in the cycle of acceptance is never
+dispatched, but it has been renamed: it raises its events (``renamed``,
+``snap_taken`` and the others), takes its row, its registers and any
+snapshot, and the recovery then undoes it like every other squashed group.
+It needs no decision from the resolve in the same cycle, which keeps the
+resolve ports off the paths of R2. Its row is the youngest in flight, so
+when no snapshot covers it the walk spends one cycle on it.
+
 Timing of a recovery
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -602,6 +610,26 @@ Requests that meet
      - the dispatch completes; the ROB squashes it by position
    * - Resolve of a squashed branch
      - ignored, and allowed only until the squashing recovery ends
+
+Sharing rules for the coming features
+-------------------------------------
+
+The sharing buffer, move elimination and memory bypass are not built in this
+release. The rules below are fixed now, because they change what the walk,
+the restore and commit must keep, and the tests in the test plan are written
+against them.
+
+- An entry counts, beside ``referenced`` and ``committed``, the sharers whose
+  share-making µop has committed (``retired``, 3 bits). Trim takes one from
+  ``committed``, ``referenced`` and ``retired`` (and from the snapshot
+  counters) only when ``retired`` and ``committed`` are both at least one. A
+  reference that belongs to a sharer still in flight can then never be
+  trimmed, so a later squash of that sharer always finds its reference.
+  Counting fewer retired sharers than there are is safe, so commit needs to
+  match only one committing sharer per row.
+- Every saturation hint is cleared in any cycle in which a trim, a restore or
+  a walk lowers the ``referenced`` counter of an entry that held the
+  saturated value. A hint cleared too early costs at most one replay.
 
 Events and status
 -----------------

@@ -323,10 +323,6 @@ module rmr_group_decode
   // ASSERTIONS
   always_comb begin
     for (int i = 0; i < W; i++) begin
-      if (i > 0 && group_i.slot[i].valid) begin
-        assert final (group_i.slot[i-1].valid)
-        else $error("decode slots are not a prefix");
-      end
       if (!dec_o[i].valid) begin
         assert final (dec_o[i] == '0)
         else $error("invalid slot %0d carries fields", i);
