@@ -1,0 +1,81 @@
+#include <sstream>
+
+#include "rmr_insn.h"
+#include "rmr_tests.h"
+
+namespace rmr {
+
+Group alu_group(const Config& cfg, unsigned seed, unsigned size) {
+  if (size == 0) size = cfg.width;
+  const unsigned regs = cfg.int_arch - 1;
+  Group group;
+  for (unsigned i = 0; i < size; i++) {
+    const unsigned rd = 1 + (seed + i) % regs;
+    const unsigned rs1 = 1 + (seed + i + 1) % regs;
+    const unsigned rs2 = 1 + (seed + i + 2) % regs;
+    group.push_back({insn::add(rd, rs1, rs2)});
+  }
+  return group;
+}
+
+Group with_branch(Group group, unsigned slot, bool low_conf) {
+  group.at(slot) = {insn::bne(5, 6, 64), low_conf};
+  return group;
+}
+
+DispatchRecord wait_dispatch(Bench& b, unsigned group) {
+  b.wait_until([&] { return b.dispatched(group) != nullptr; }, 400, "dispatch of group " + std::to_string(group));
+  const DispatchRecord* record = b.dispatched(group);
+  return record ? *record : DispatchRecord{};
+}
+
+std::vector<DispatchRecord> send_all(Bench& b, const std::vector<Group>& groups) {
+  std::vector<unsigned> ids;
+  for (const Group& g : groups) ids.push_back(b.send(g));
+  std::vector<DispatchRecord> records;
+  for (unsigned id : ids) records.push_back(wait_dispatch(b, id));
+  return records;
+}
+
+// Lets every µop in flight resolve and commit, then hands control back with
+// both policies off.
+void commit_everything(Bench& b) {
+  b.auto_commit = true;
+  b.auto_resolve = true;
+  b.wait_until([&] { return b.rob().empty() && !b.queued() && !b.last().dispatch_valid; }, 2000, "commit of every row");
+  b.run(4);
+  b.auto_commit = false;
+  b.auto_resolve = false;
+}
+
+unsigned walks_between(Bench& b, uint64_t after, uint64_t upto) {
+  return b.count_events([&](const Cycle& c) { return c.events.walk_cycle && c.cycle > after && c.cycle <= upto; });
+}
+
+RecoveryTiming observe_recovery(Bench& b, const std::function<void(uint64_t)>& before, unsigned limit) {
+  RecoveryTiming timing;
+  timing.accepted = b.now();
+  b.tick();
+  const unsigned walks = b.walk_cycles();
+  for (unsigned i = 0; i < limit && !b.failed(); i++) {
+    if (before) before(b.now());
+    b.tick();
+    if (b.last().decode_ready) {
+      timing.ready_high = b.last().cycle;
+      break;
+    }
+  }
+  b.check(timing.ready_high != 0, "watchdog: decode_ready never rose after the recovery");
+  timing.walk_cycles = b.walk_cycles() - walks;
+  return timing;
+}
+
+void expect_ready_at(Bench& b, const RecoveryTiming& timing, unsigned rows_walked, const std::string& what) {
+  std::ostringstream text;
+  text << what << ": recovery accepted in cycle " << timing.accepted << " expected decode_ready high at "
+       << timing.accepted + 2 + rows_walked << " after " << rows_walked << " walk cycles, seen "
+       << timing.ready_high << " after " << timing.walk_cycles;
+  b.check(timing.ready_high == timing.accepted + 2 + rows_walked && timing.walk_cycles == rows_walked, text.str());
+}
+
+}  // namespace rmr

@@ -1,0 +1,45 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "rmr_bench.h"
+
+namespace rmr {
+
+using TestBody = void (*)(Bench&);
+
+struct TestCase {
+  const char* name;
+  TestBody body;
+  bool six_wide;  // scripted for the six-wide builds only
+};
+
+void add_rename_tests(std::vector<TestCase>& tests);
+void add_recovery_tests(std::vector<TestCase>& tests);
+void add_review_tests(std::vector<TestCase>& tests);
+void add_resource_tests(std::vector<TestCase>& tests);
+void add_reset_tests(std::vector<TestCase>& tests);
+
+// SHARED STEPS
+Group alu_group(const Config& cfg, unsigned seed, unsigned size = 0);
+Group with_branch(Group group, unsigned slot, bool low_conf);
+DispatchRecord wait_dispatch(Bench& b, unsigned group);
+std::vector<DispatchRecord> send_all(Bench& b, const std::vector<Group>& groups);
+void commit_everything(Bench& b);
+unsigned walks_between(Bench& b, uint64_t after, uint64_t upto);
+
+struct RecoveryTiming {
+  uint64_t accepted = 0;    // cycle the request was offered
+  uint64_t ready_high = 0;  // first cycle after it with decode_ready high
+  unsigned walk_cycles = 0;
+};
+
+// Ticks the cycle that carries the requests already set up, then runs until
+// decode_ready is high again.
+RecoveryTiming observe_recovery(Bench& b, const std::function<void(uint64_t)>& before = {}, unsigned limit = 200);
+void expect_ready_at(Bench& b, const RecoveryTiming& timing, unsigned rows_walked, const std::string& what);
+
+}  // namespace rmr

@@ -1,0 +1,883 @@
+#include "rmr_tlm.h"
+
+#include <algorithm>
+#include <deque>
+#include <limits>
+#include <sstream>
+#include <vector>
+
+#include "rmr_isa.h"
+
+namespace rmr {
+
+namespace {
+
+constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
+
+// A group that completes renaming in cycle T may take a register released by
+// a commit accepted in cycle T - 4 or earlier.
+constexpr uint64_t kReleaseToAlloc = 4;
+constexpr uint64_t kCommitToRelease = 2;
+
+struct FreeList {
+  std::vector<unsigned> preg;
+  std::vector<uint64_t> usable_from;  // first cycle a group may complete renaming with it
+  uint64_t head = 0;
+  uint64_t tail = 0;
+  uint64_t committed_head = 0;
+
+  void init(unsigned slots, unsigned first, unsigned count) {
+    preg.assign(slots, 0);
+    usable_from.assign(slots, 0);
+    for (unsigned i = 0; i < count; i++) preg[i] = first + i;
+    head = 0;
+    tail = count;
+    committed_head = 0;
+  }
+  unsigned size() const { return static_cast<unsigned>(preg.size()); }
+  unsigned count() const { return static_cast<unsigned>(tail - head); }
+  unsigned at(uint64_t position) const { return preg[position % size()]; }
+  uint64_t usable(uint64_t position) const { return usable_from[position % size()]; }
+  void append(unsigned reg, uint64_t from) {
+    preg[tail % size()] = reg;
+    usable_from[tail % size()] = from;
+    tail++;
+  }
+};
+
+struct Uop {
+  UopClass cls;
+  bool low_conf = false;
+  uint32_t payload = 0;
+  bool alloc = false;
+  unsigned new_preg = 0;
+  unsigned old_preg = 0;
+  bool snap = false;
+  unsigned snap_id = 0;
+  bool resolved = false;
+  bool squashed = false;
+};
+
+enum class RowState { Free, Live, Squashed };
+
+struct Row {
+  RowState state = RowState::Free;
+  uint64_t serial = 0;
+  unsigned renamed = 0;  // µops renamed into the row
+  unsigned length = 0;   // µops not squashed
+  std::array<Uop, kMaxWidth> uop{};
+};
+
+struct Snapshot {
+  bool busy = false;
+  bool free_at_end = false;  // freed when the recovery in progress ends
+  unsigned row = 0;
+  unsigned slot = 0;
+  uint64_t serial = 0;
+};
+
+struct Release {
+  bool fp = false;
+  unsigned arch = 0;
+  unsigned old_preg = 0;
+  unsigned new_preg = 0;
+  bool alloc = false;
+};
+
+struct PendingCommit {
+  uint64_t accepted = 0;
+  std::vector<Release> release;
+};
+
+struct PendingGroup {
+  uint64_t accepted = 0;
+  DecodeGroup group;
+};
+
+struct Episode {
+  bool active = false;
+  bool exception = false;
+  uint64_t first_accept = 0;  // in progress from the cycle after this one
+  uint64_t accept = 0;
+  uint64_t end = kNever;      // last cycle in progress
+  uint64_t point = 0;
+  uint64_t frontier = 0;      // every squashed µop at or after this key is undone
+  std::deque<unsigned> walk;  // rows still to walk, youngest first
+};
+
+struct DispatchRegister {
+  bool occupied = false;
+  bool counted = false;
+  DispatchGroup expected;
+};
+
+std::string operand_text(const Operand& op) {
+  std::ostringstream text;
+  if (!op.valid) return "none";
+  text << (op.fp ? "f" : "i") << "p" << op.preg;
+  return text.str();
+}
+
+}  // namespace
+
+class TlmState {
+ public:
+  explicit TlmState(const Config& cfg);
+
+  void reset();
+  void step(const Cycle& cycle);
+
+  bool failed = false;
+  std::string error;
+  uint64_t groups_checked = 0;
+
+ private:
+  void clear_state();
+  void process(const Cycle& c, const Cycle& next);
+  void fail(uint64_t cycle, const std::string& what);
+
+  void check_reset_cycle(const Cycle& c);
+  void check_episode_levels(const Cycle& c);
+  void check_status(const Cycle& c);
+  void check_quiet_events(const Cycle& c);
+  void check_dispatch(const Cycle& c);
+  void take_walk_cycle(const Cycle& c);
+  void rename(const Cycle& c, unsigned& renamed, unsigned& zero_idioms, unsigned& moves,
+              bool& snap_taken, bool& snap_unavailable);
+  void commit(const Cycle& c);
+  bool arbitrate(const Cycle& c);
+  void recover(uint64_t t, unsigned row, unsigned keep, bool exception);
+  void undo_from(uint64_t t, uint64_t point);
+  void finish_episode(uint64_t t);
+  void apply_releases(uint64_t t);
+
+  uint64_t key(uint64_t serial, unsigned slot) const { return serial * (cfg_.width + 1) + slot; }
+  unsigned rows_live() const;
+  FreeList& list(bool fp) { return fp ? fp_list_ : int_list_; }
+  unsigned& map(bool fp, unsigned arch) { return fp ? fp_map_[arch] : int_map_[arch]; }
+
+  Config cfg_;
+  uint32_t payload_mask_;
+
+  bool have_prev_ = false;
+  Cycle prev_;
+  uint64_t since_reset_ = kNever;
+
+  std::vector<unsigned> int_map_, fp_map_;
+  std::vector<unsigned> int_arch_map_, fp_arch_map_;
+  FreeList int_list_, fp_list_;
+  std::vector<Row> rows_;
+  std::vector<Snapshot> snaps_;
+  std::vector<unsigned> snap_frees_;  // free from the next cycle
+  std::deque<PendingCommit> commits_;
+  std::deque<PendingGroup> pending_;
+  DispatchRegister dispatch_;
+  Episode episode_;
+
+  unsigned next_row_ = 0;
+  uint64_t next_serial_ = 1;
+  uint64_t tail_end_ = 0;
+  unsigned commit_row_ = 0;
+  unsigned commit_slot_ = 0;
+  uint64_t settle_until_ = 0;
+  uint64_t last_commit_ = kNever;
+  uint64_t last_commit_before_ = kNever;
+};
+
+TlmState::TlmState(const Config& cfg) : cfg_(cfg) {
+  // The formal build is the only one with a two-bit payload.
+  const bool formal = cfg.width == 2 && cfg.int_arch == 4;
+  payload_mask_ = formal ? 0x3u : 0xffffu;
+  clear_state();
+}
+
+void TlmState::clear_state() {
+  int_map_.assign(cfg_.int_arch, 0);
+  fp_map_.resize(cfg_.fp_arch);
+  for (unsigned i = 0; i < cfg_.fp_arch; i++) fp_map_[i] = i;
+  int_arch_map_ = int_map_;
+  fp_arch_map_ = fp_map_;
+  int_list_.init(cfg_.int_phys - 1, 1, cfg_.int_phys - 1);
+  fp_list_.init(cfg_.fp_phys, cfg_.fp_arch, cfg_.fp_phys - cfg_.fp_arch);
+  rows_.assign(cfg_.rob_rows, Row{});
+  snaps_.assign(cfg_.snapshots, Snapshot{});
+  snap_frees_.clear();
+  commits_.clear();
+  pending_.clear();
+  dispatch_ = DispatchRegister{};
+  episode_ = Episode{};
+  next_row_ = 0;
+  tail_end_ = 0;
+  commit_row_ = 0;
+  commit_slot_ = 0;
+  settle_until_ = 0;
+  last_commit_ = kNever;
+  last_commit_before_ = kNever;
+}
+
+// The cycle held back for lookahead is finished first, with a reset cycle
+// after it.
+void TlmState::reset() {
+  if (have_prev_ && !failed) {
+    Cycle next;
+    next.cycle = prev_.cycle + 1;
+    next.in_reset = true;
+    process(prev_, next);
+  }
+  clear_state();
+  have_prev_ = false;
+}
+
+void TlmState::fail(uint64_t cycle, const std::string& what) {
+  if (failed) return;
+  failed = true;
+  std::ostringstream text;
+  text << "cycle " << cycle << ": " << what;
+  error = text.str();
+}
+
+// Whether a group completes renaming in a cycle is seen only when its
+// response shows valid in the next one, so every cycle is checked one step
+// late, with the next cycle as lookahead.
+void TlmState::step(const Cycle& cycle) {
+  if (failed) return;
+  if (have_prev_) process(prev_, cycle);
+  prev_ = cycle;
+  have_prev_ = true;
+}
+
+unsigned TlmState::rows_live() const {
+  unsigned live = 0;
+  for (const Row& row : rows_) live += row.state == RowState::Live;
+  return live;
+}
+
+void TlmState::process(const Cycle& c, const Cycle& next) {
+  if (c.in_reset) {
+    check_reset_cycle(c);
+    clear_state();
+    since_reset_ = 0;
+    return;
+  }
+  const uint64_t t = c.cycle;
+
+  // AFTER RESET
+  if (since_reset_ == 1 && !c.decode_ready) {
+    fail(t, "decode_ready is not high in the cycle after the first clock edge out of reset");
+  }
+  if (since_reset_ != kNever) since_reset_++;
+
+  // LEVELS AT THE START OF THE CYCLE
+  check_episode_levels(c);
+  check_status(c);
+  check_quiet_events(c);
+  check_dispatch(c);
+  take_walk_cycle(c);
+  if (c.dispatch_fire) dispatch_.occupied = false;
+
+  // RENAME
+  const bool renamed_now = !next.in_reset && next.dispatch_valid && (!c.dispatch_valid || c.dispatch_fire);
+  unsigned renamed = 0;
+  unsigned zero_idioms = 0;
+  unsigned moves = 0;
+  bool snap_taken = false;
+  bool snap_unavailable = false;
+  if (renamed_now) rename(c, renamed, zero_idioms, moves, snap_taken, snap_unavailable);
+  if (failed) return;
+  if (!next.in_reset) {
+    const Events& e = c.events;
+    if (e.renamed != renamed || e.zero_idiom != zero_idioms || e.move_eligible != moves ||
+        e.snap_taken != snap_taken || e.snap_unavailable != snap_unavailable) {
+      std::ostringstream text;
+      text << "events of the renamed group: expected renamed " << renamed << " zero_idiom " << zero_idioms
+           << " move_eligible " << moves << " snap_taken " << snap_taken << " snap_unavailable "
+           << snap_unavailable << ", seen " << e.renamed << " " << e.zero_idiom << " " << e.move_eligible
+           << " " << e.snap_taken << " " << e.snap_unavailable;
+      fail(t, text.str());
+    }
+  }
+
+  // COMMIT
+  if (c.commit_fire) {
+    commit(c);
+    last_commit_before_ = last_commit_;
+    last_commit_ = t;
+  }
+
+  // RESOLVE AND FLUSH
+  const bool accepted = arbitrate(c);
+  if (accepted && next.dispatch_valid && !next.in_reset) {
+    fail(next.cycle, "dispatch_valid is high in the cycle after a recovery was accepted");
+  }
+
+  // DECODE
+  if (c.decode_fire) {
+    const DecodeGroup& group = c.decode;
+    bool prefix = group.slot[0].valid;
+    for (unsigned i = 1; i < kMaxWidth; i++) {
+      if (group.slot[i].valid && (i >= cfg_.width || !group.slot[i - 1].valid)) prefix = false;
+    }
+    if (!prefix) fail(t, "decode group is not a prefix of valid slots starting at slot 0");
+    if (!accepted) pending_.push_back({t, group});
+  }
+
+  // END OF THE CYCLE
+  apply_releases(t);
+  for (unsigned id : snap_frees_) snaps_[id].busy = false;
+  snap_frees_.clear();
+}
+
+void TlmState::check_reset_cycle(const Cycle& c) {
+  if (c.decode_ready) fail(c.cycle, "decode_ready is high in reset");
+  if (c.dispatch_valid) fail(c.cycle, "dispatch_valid is high in reset");
+  if (c.decode_fire || c.dispatch_fire || c.commit_fire || c.flush_fire || c.resolve_fire[0] ||
+      c.resolve_fire[1]) {
+    fail(c.cycle, "a transfer took place in reset");
+  }
+  const Events& e = c.events;
+  if (e.renamed || e.move_eligible || e.move_eliminated || e.zero_idiom || e.predecline_saturated ||
+      e.predecline_full || e.decline_saturated || e.decline_full || e.trim || e.byp_predicted || e.byp_made ||
+      e.byp_declined || e.byp_mismatch || e.snap_taken || e.snap_unavailable || e.walk_cycle ||
+      e.stall_int_regs || e.stall_fp_regs || e.stall_row || e.stall_dispatch || e.stall_recovery ||
+      e.train_dropped) {
+    fail(c.cycle, "an event is raised in reset");
+  }
+}
+
+void TlmState::check_episode_levels(const Cycle& c) {
+  const uint64_t t = c.cycle;
+  Episode& ep = episode_;
+  if (ep.active && !ep.exception) {
+    if (t > ep.end) {
+      if (!c.decode_ready) {
+        std::ostringstream text;
+        text << "decode_ready is still low after a recovery accepted in cycle " << ep.accept << " that walks "
+             << "to its end in cycle " << ep.end;
+        fail(t, text.str());
+      }
+      if (!ep.walk.empty()) {
+        std::ostringstream text;
+        text << ep.walk.size() << " rows of the recovery were never walked (walk_cycle too few)";
+        fail(t, text.str());
+      }
+      finish_episode(t);
+    } else if (t > ep.first_accept && c.decode_ready) {
+      std::ostringstream text;
+      text << "decode_ready is high during a recovery accepted in cycle " << ep.accept << " expected to end in cycle "
+           << ep.end;
+      fail(t, text.str());
+    }
+  } else if (ep.active && ep.exception && t > ep.accept) {
+    if (c.decode_ready) {
+      if (t < ep.accept + 2) {
+        fail(t, "decode_ready is high in the cycle after an exception was accepted");
+      } else {
+        ep.end = t - 1;
+        finish_episode(t);
+      }
+    } else if (t >= ep.accept + 4) {
+      std::ostringstream text;
+      text << "decode_ready is still low four cycles after the exception accepted in cycle " << ep.accept;
+      fail(t, text.str());
+    }
+  }
+
+  const bool in_progress = ep.active && t > ep.first_accept;
+  if (c.status.recovering != in_progress) {
+    fail(t, in_progress ? "status recovering is low during a recovery" : "status recovering is high with no recovery");
+  }
+}
+
+void TlmState::check_status(const Cycle& c) {
+  const uint64_t t = c.cycle;
+  const bool in_progress = episode_.active && t > episode_.first_accept;
+  if (!in_progress && t >= settle_until_) {
+    const unsigned rows = rows_live();
+    if (c.status.int_free != int_list_.count() || c.status.fp_free != fp_list_.count() ||
+        c.status.rows_used != rows) {
+      std::ostringstream text;
+      text << "status: expected int_free " << int_list_.count() << " fp_free " << fp_list_.count() << " rows_used "
+           << rows << ", seen " << c.status.int_free << " " << c.status.fp_free << " " << c.status.rows_used;
+      fail(t, text.str());
+    }
+  }
+  auto within_two = [t](uint64_t fired) { return fired != kNever && fired < t && fired + 2 >= t; };
+  const bool busy = within_two(last_commit_) || within_two(last_commit_before_);
+  if (c.status.commit_busy != busy) {
+    fail(t, busy ? "status commit_busy is low with a commit in C1 or C2"
+                 : "status commit_busy is high with no commit in C1 or C2");
+  }
+  if (c.status.share_used != 0) fail(t, "status share_used is not zero without a sharing buffer");
+}
+
+void TlmState::check_quiet_events(const Cycle& c) {
+  const Events& e = c.events;
+  if (e.move_eliminated || e.predecline_saturated || e.predecline_full || e.decline_saturated || e.decline_full ||
+      e.trim || e.byp_predicted || e.byp_made || e.byp_declined || e.train_dropped) {
+    fail(c.cycle, "a sharing or bypass event is raised in a release without sharing or bypass");
+  }
+}
+
+void TlmState::check_dispatch(const Cycle& c) {
+  const uint64_t t = c.cycle;
+  if (!c.dispatch_valid) {
+    if (dispatch_.occupied) fail(t, "dispatch_valid dropped before the group was dispatched");
+    return;
+  }
+  if (!dispatch_.occupied) {
+    fail(t, "dispatch_valid is high with no renamed group");
+    return;
+  }
+  const DispatchGroup& seen = c.dispatch;
+  const DispatchGroup& want = dispatch_.expected;
+  std::ostringstream text;
+  if (seen.row != want.row) {
+    text << "dispatch row: expected " << want.row << ", seen " << seen.row;
+    fail(t, text.str());
+    return;
+  }
+  for (unsigned i = 0; i < cfg_.width; i++) {
+    const DispatchSlot& s = seen.slot[i];
+    const DispatchSlot& w = want.slot[i];
+    auto mismatch = [&](const char* field, const std::string& expected, const std::string& observed) {
+      text << "dispatch row " << want.row << " slot " << i << " " << field << ": expected " << expected << ", seen "
+           << observed;
+      fail(t, text.str());
+    };
+    auto same = [](const Operand& a, const Operand& b) {
+      return a.valid == b.valid && a.fp == b.fp && a.preg == b.preg;
+    };
+    if (s.valid != w.valid) return mismatch("valid", std::to_string(w.valid), std::to_string(s.valid));
+    if (!same(s.rd, w.rd)) return mismatch("rd", operand_text(w.rd), operand_text(s.rd));
+    if (!same(s.rs1, w.rs1)) return mismatch("rs1", operand_text(w.rs1), operand_text(s.rs1));
+    if (!same(s.rs2, w.rs2)) return mismatch("rs2", operand_text(w.rs2), operand_text(s.rs2));
+    if (!same(s.rs3, w.rs3)) return mismatch("rs3", operand_text(w.rs3), operand_text(s.rs3));
+    if (s.zero_idiom != w.zero_idiom) {
+      return mismatch("zero_idiom", std::to_string(w.zero_idiom), std::to_string(s.zero_idiom));
+    }
+    if (s.move_elim != w.move_elim) {
+      return mismatch("move_elim", std::to_string(w.move_elim), std::to_string(s.move_elim));
+    }
+    if (s.byp_load != w.byp_load) return mismatch("byp_load", std::to_string(w.byp_load), std::to_string(s.byp_load));
+    if (s.snap_valid != w.snap_valid || (w.snap_valid && s.snap_id != w.snap_id)) {
+      return mismatch("snapshot", std::to_string(w.snap_valid) + "/" + std::to_string(w.snap_id),
+                      std::to_string(s.snap_valid) + "/" + std::to_string(s.snap_id));
+    }
+    if (s.payload != w.payload) return mismatch("payload", std::to_string(w.payload), std::to_string(s.payload));
+  }
+  if (!dispatch_.counted) {
+    dispatch_.counted = true;
+    groups_checked++;
+  }
+}
+
+void TlmState::take_walk_cycle(const Cycle& c) {
+  if (!c.events.walk_cycle) return;
+  const uint64_t t = c.cycle;
+  Episode& ep = episode_;
+  if (!ep.active || ep.exception || t <= ep.first_accept || t > ep.end) {
+    fail(t, "walk_cycle is raised outside a branch or mismatch recovery");
+    return;
+  }
+  if (ep.walk.empty()) {
+    fail(t, "walk_cycle is raised with no row left to walk");
+    return;
+  }
+  const Row& row = rows_[ep.walk.front()];
+  ep.walk.pop_front();
+  ep.frontier = std::max(ep.point, key(row.serial, 0));
+}
+
+void TlmState::rename(const Cycle& c, unsigned& renamed, unsigned& zero_idioms, unsigned& moves, bool& snap_taken,
+                      bool& snap_unavailable) {
+  const uint64_t t = c.cycle;
+  if (pending_.empty()) {
+    fail(t + 1, "dispatch shows a group that was never accepted at decode or was discarded");
+    return;
+  }
+  const PendingGroup pending = pending_.front();
+  pending_.pop_front();
+  if (pending.accepted + 1 > t) {
+    std::ostringstream text;
+    text << "group accepted at decode in cycle " << pending.accepted << " is dispatched in cycle " << t + 1
+         << ", less than two cycles later";
+    fail(t + 1, text.str());
+    return;
+  }
+
+  // Resources at the start of the cycle
+  if (rows_live() >= cfg_.rob_rows || rows_[next_row_].state != RowState::Free) {
+    fail(t, "a group completed renaming with no free row");
+    return;
+  }
+  unsigned need_int = 0;
+  unsigned need_fp = 0;
+  for (unsigned i = 0; i < cfg_.width; i++) {
+    if (!pending.group.slot[i].valid) break;
+    const UopClass cls = classify(cfg_, pending.group.slot[i].insn);
+    if (cls.rd.valid && !cls.zero_idiom) (cls.rd.fp ? need_fp : need_int)++;
+  }
+  for (int fp = 0; fp < 2; fp++) {
+    const FreeList& fl = list(fp);
+    const unsigned need = fp ? need_fp : need_int;
+    if (need > fl.count()) {
+      std::ostringstream text;
+      text << "a group needing " << need << (fp ? " FP" : " integer") << " registers completed renaming with "
+           << fl.count() << " on the list";
+      fail(t, text.str());
+      return;
+    }
+    for (unsigned k = 0; k < need; k++) {
+      if (fl.usable(fl.head + k) > t) {
+        std::ostringstream text;
+        text << (fp ? "FP" : "integer") << " register p" << fl.at(fl.head + k)
+             << " is allocated before cycle " << fl.usable(fl.head + k)
+             << ", four cycles after the commit that released it";
+        fail(t, text.str());
+        return;
+      }
+    }
+  }
+
+  // Slots in program order
+  Row& row = rows_[next_row_];
+  row = Row{};
+  row.state = RowState::Live;
+  row.serial = next_serial_++;
+  DispatchGroup out;
+  out.row = next_row_;
+  bool snapshot_done = false;
+  unsigned count = 0;
+  for (unsigned i = 0; i < cfg_.width; i++) {
+    const DecodeSlot& in = pending.group.slot[i];
+    if (!in.valid) break;
+    count++;
+    Uop& u = row.uop[i];
+    u.cls = classify(cfg_, in.insn);
+    u.low_conf = in.low_conf;
+    u.payload = in.payload & payload_mask_;
+    DispatchSlot& d = out.slot[i];
+    d.valid = true;
+    d.payload = u.payload;
+    Operand* source[3] = {&d.rs1, &d.rs2, &d.rs3};
+    for (unsigned j = 0; j < 3; j++) {
+      const RegRef& reg = u.cls.src[j];
+      if (!reg.valid) continue;
+      source[j]->valid = true;
+      source[j]->fp = reg.fp;
+      source[j]->preg = map(reg.fp, reg.arch);
+    }
+    if (u.cls.rd.valid) {
+      unsigned& entry = map(u.cls.rd.fp, u.cls.rd.arch);
+      u.old_preg = entry;
+      if (u.cls.zero_idiom) {
+        u.new_preg = 0;
+      } else {
+        FreeList& fl = list(u.cls.rd.fp);
+        u.alloc = true;
+        u.new_preg = fl.at(fl.head);
+        fl.head++;
+      }
+      entry = u.new_preg;
+      d.rd = {true, u.cls.rd.fp, u.new_preg};
+    }
+    d.zero_idiom = u.cls.zero_idiom;
+    zero_idioms += u.cls.zero_idiom;
+    moves += u.cls.move;
+
+    if (u.cls.branch && u.low_conf && !snapshot_done) {
+      snapshot_done = true;
+      for (unsigned id = 0; id < cfg_.snapshots; id++) {
+        if (snaps_[id].busy) continue;
+        snaps_[id] = Snapshot{true, false, next_row_, i, row.serial};
+        u.snap = true;
+        u.snap_id = id;
+        d.snap_valid = true;
+        d.snap_id = id;
+        break;
+      }
+      snap_taken = u.snap;
+      snap_unavailable = !u.snap;
+    }
+  }
+  row.renamed = count;
+  row.length = count;
+  renamed = count;
+  tail_end_ = key(row.serial, count);
+  next_row_ = (next_row_ + 1) % cfg_.rob_rows;
+
+  dispatch_.occupied = true;
+  dispatch_.counted = false;
+  dispatch_.expected = out;
+}
+
+void TlmState::commit(const Cycle& c) {
+  const uint64_t t = c.cycle;
+  const unsigned count = c.commit.count;
+  if (episode_.active && episode_.exception && t > episode_.accept) {
+    fail(t, "commit accepted during an exception recovery");
+    return;
+  }
+  Row& row = rows_[commit_row_];
+  if (count == 0 || count > cfg_.width || row.state != RowState::Live || commit_slot_ + count > row.length) {
+    std::ostringstream text;
+    text << "commit of " << count << " µops at row " << commit_row_ << " slot " << commit_slot_
+         << " goes past the µops in flight";
+    fail(t, text.str());
+    return;
+  }
+  PendingCommit pending;
+  pending.accepted = t;
+  for (unsigned i = commit_slot_; i < commit_slot_ + count; i++) {
+    const Uop& u = row.uop[i];
+    if (!u.cls.rd.valid) continue;
+    pending.release.push_back({u.cls.rd.fp, u.cls.rd.arch, u.old_preg, u.new_preg, u.alloc});
+  }
+  commits_.push_back(pending);
+  commit_slot_ += count;
+  if (commit_slot_ == row.length) {
+    // A cut row keeps its squashed µops for the walk until the recovery ends.
+    const bool cut = row.length < row.renamed && episode_.active;
+    row.state = cut ? RowState::Squashed : RowState::Free;
+    commit_row_ = (commit_row_ + 1) % cfg_.rob_rows;
+    commit_slot_ = 0;
+  }
+}
+
+void TlmState::apply_releases(uint64_t t) {
+  while (!commits_.empty() && commits_.front().accepted + kCommitToRelease <= t) {
+    const PendingCommit& pending = commits_.front();
+    for (const Release& r : pending.release) {
+      FreeList& fl = list(r.fp);
+      if (!(r.old_preg == 0 && !r.fp)) fl.append(r.old_preg, pending.accepted + kReleaseToAlloc);
+      if (r.alloc) {
+        if (fl.at(fl.committed_head) != r.new_preg) fail(t, "model: committed head out of step with the list");
+        fl.committed_head++;
+      }
+      (r.fp ? fp_arch_map_ : int_arch_map_)[r.arch] = r.new_preg;
+    }
+    commits_.pop_front();
+  }
+}
+
+// Picks the oldest mispredict or flush of the cycle and accepts it when it is
+// older than any recovery in progress. Returns whether one was accepted.
+bool TlmState::arbitrate(const Cycle& c) {
+  const uint64_t t = c.cycle;
+  struct Request {
+    uint64_t point;
+    unsigned priority;
+    unsigned row;
+    unsigned keep;
+    bool exception;
+  };
+  std::vector<Request> requests;
+  std::array<const Uop*, 2> live_branch{nullptr, nullptr};
+
+  for (unsigned lane = 0; lane < 2; lane++) {
+    if (!c.resolve_fire[lane]) continue;
+    const Resolve& rq = c.resolve[lane];
+    std::ostringstream where;
+    where << "resolve lane " << lane << " at row " << rq.row << " slot " << rq.slot;
+    if (rq.row >= cfg_.rob_rows || rq.slot >= cfg_.width || rows_[rq.row].state == RowState::Free ||
+        rq.slot >= rows_[rq.row].renamed) {
+      fail(t, where.str() + " names no µop in flight");
+      return false;
+    }
+    Row& row = rows_[rq.row];
+    Uop& u = row.uop[rq.slot];
+    if (!u.cls.branch) {
+      fail(t, where.str() + " names a µop that is no branch");
+      return false;
+    }
+    if (u.resolved) {
+      fail(t, where.str() + " resolves a branch a second time");
+      return false;
+    }
+    if (rq.snap_valid != u.snap || (u.snap && rq.snap_id != u.snap_id)) {
+      fail(t, where.str() + " carries a snapshot other than the one given at dispatch");
+      return false;
+    }
+    u.resolved = true;
+    if (u.squashed) {
+      if (!episode_.active) {
+        fail(t, where.str() + " resolves a squashed branch after its recovery ended");
+        return false;
+      }
+      continue;
+    }
+    live_branch[lane] = &u;
+    if (rq.mispredict) requests.push_back({key(row.serial, rq.slot + 1), 1 + lane, rq.row, rq.slot + 1, false});
+  }
+
+  if (c.flush_fire) {
+    const Flush& fl = c.flush;
+    const bool exception = fl.kind == FlushKind::Exception;
+    std::ostringstream where;
+    where << (exception ? "exception" : "mismatch flush") << " at row " << fl.row << " slot " << fl.slot;
+    if (fl.row >= cfg_.rob_rows || fl.slot >= cfg_.width || rows_[fl.row].state == RowState::Free ||
+        fl.slot >= rows_[fl.row].renamed) {
+      fail(t, where.str() + " names no µop in flight");
+      return false;
+    }
+    const Row& row = rows_[fl.row];
+    const Uop& u = row.uop[fl.slot];
+    if (exception && (fl.row != commit_row_ || fl.slot != commit_slot_)) {
+      fail(t, where.str() + " does not name the commit position");
+      return false;
+    }
+    if (u.squashed) {
+      if (!episode_.active) {
+        fail(t, where.str() + " names a squashed µop after its recovery ended");
+        return false;
+      }
+    } else {
+      requests.push_back({key(row.serial, fl.slot), 0, fl.row, fl.slot, exception});
+    }
+  }
+
+  const bool in_progress = episode_.active && t > episode_.first_accept;
+  bool accepted = false;
+  if (!requests.empty()) {
+    const Request best = *std::min_element(requests.begin(), requests.end(), [](const Request& a, const Request& b) {
+      return a.point != b.point ? a.point < b.point : a.priority < b.priority;
+    });
+    if (!in_progress || best.point < episode_.point) {
+      recover(t, best.row, best.keep, best.exception);
+      accepted = true;
+    }
+  }
+
+  // Snapshot frees by resolve
+  for (unsigned lane = 0; lane < 2; lane++) {
+    const Uop* u = live_branch[lane];
+    if (!u || u->squashed || !u->snap) continue;
+    if (in_progress || accepted) {
+      snaps_[u->snap_id].free_at_end = true;
+    } else {
+      snap_frees_.push_back(u->snap_id);
+    }
+  }
+  return accepted;
+}
+
+void TlmState::undo_from(uint64_t t, uint64_t point) {
+  std::vector<unsigned> order;
+  for (unsigned r = 0; r < cfg_.rob_rows; r++) {
+    if (rows_[r].state != RowState::Free) order.push_back(r);
+  }
+  std::sort(order.begin(), order.end(), [&](unsigned a, unsigned b) { return rows_[a].serial > rows_[b].serial; });
+  for (unsigned r : order) {
+    Row& row = rows_[r];
+    for (int i = static_cast<int>(row.renamed) - 1; i >= 0; i--) {
+      Uop& u = row.uop[i];
+      if (key(row.serial, i) < point || u.squashed) continue;
+      u.squashed = true;
+      if (!u.cls.rd.valid) continue;
+      map(u.cls.rd.fp, u.cls.rd.arch) = u.old_preg;
+      if (u.alloc) {
+        FreeList& fl = list(u.cls.rd.fp);
+        fl.head--;
+        if (fl.at(fl.head) != u.new_preg) fail(t, "model: free-list head out of step with a squashed allocation");
+      }
+    }
+  }
+}
+
+void TlmState::recover(uint64_t t, unsigned point_row, unsigned keep, bool exception) {
+  Episode& ep = episode_;
+  const bool fresh = !ep.active;
+  const uint64_t point = key(rows_[point_row].serial, keep);
+  uint64_t frontier = fresh ? tail_end_ : ep.frontier;
+
+  if (commit_row_ == point_row && keep == 0 && commit_slot_ > 0) {
+    fail(t, "recovery point squashes µops that have already committed");
+    return;
+  }
+  undo_from(t, point);
+
+  // Rows
+  const uint64_t point_serial = rows_[point_row].serial;
+  for (Row& row : rows_) {
+    if (row.state == RowState::Live && row.serial > point_serial) {
+      row.state = RowState::Squashed;
+      row.length = 0;
+    }
+  }
+  Row& cut = rows_[point_row];
+  cut.length = std::min(cut.length, keep);
+  if (commit_row_ == point_row && commit_slot_ >= keep) {
+    cut.state = RowState::Squashed;  // not in flight, but its squashed µops may still be walked
+    if (keep > 0) {
+      commit_row_ = (point_row + 1) % cfg_.rob_rows;
+      commit_slot_ = 0;
+    }
+  } else if (keep == 0) {
+    cut.state = RowState::Squashed;
+  }
+  next_row_ = keep > 0 ? (point_row + 1) % cfg_.rob_rows : point_row;
+  tail_end_ = point;
+
+  // Snapshots and groups not yet dispatched
+  for (Snapshot& snap : snaps_) {
+    if (snap.busy && (exception || key(snap.serial, snap.slot) >= point)) snap.free_at_end = true;
+  }
+  pending_.clear();
+  dispatch_.occupied = false;
+
+  // Timing
+  if (fresh) {
+    ep = Episode{};
+    ep.active = true;
+    ep.first_accept = t;
+  }
+  ep.accept = t;
+  ep.point = point;
+  if (exception) {
+    ep.exception = true;
+    ep.walk.clear();
+    ep.end = kNever;
+    return;
+  }
+  uint64_t restore = kNever;
+  for (const Snapshot& snap : snaps_) {
+    if (!snap.busy) continue;
+    const uint64_t snap_point = key(snap.serial, snap.slot + 1);
+    if (snap_point >= point && snap_point <= frontier) restore = std::min(restore, snap_point);
+  }
+  if (restore != kNever) frontier = restore;
+  ep.frontier = frontier;
+
+  std::vector<unsigned> walk;
+  for (unsigned r = 0; r < cfg_.rob_rows; r++) {
+    const Row& row = rows_[r];
+    if (row.state == RowState::Free || row.renamed == 0) continue;
+    const uint64_t first = key(row.serial, 0);
+    const uint64_t last = key(row.serial, row.renamed - 1);
+    if (point < frontier && last >= point && first < frontier) walk.push_back(r);
+  }
+  std::sort(walk.begin(), walk.end(), [&](unsigned a, unsigned b) { return rows_[a].serial > rows_[b].serial; });
+  ep.walk.assign(walk.begin(), walk.end());
+  ep.end = t + 1 + walk.size();
+}
+
+void TlmState::finish_episode(uint64_t t) {
+  for (Snapshot& snap : snaps_) {
+    if (snap.free_at_end) snap = Snapshot{};
+  }
+  for (Row& row : rows_) {
+    if (row.state == RowState::Squashed) row.state = RowState::Free;
+  }
+  settle_until_ = episode_.exception ? std::max(t, episode_.accept + 3) : t;
+  episode_ = Episode{};
+}
+
+Tlm::Tlm(const Config& cfg) : state_(new TlmState(cfg)) {}
+Tlm::~Tlm() = default;
+void Tlm::reset() { state_->reset(); }
+void Tlm::step(const Cycle& cycle) { state_->step(cycle); }
+bool Tlm::failed() const { return state_->failed; }
+const std::string& Tlm::error() const { return state_->error; }
+uint64_t Tlm::groups_checked() const { return state_->groups_checked; }
+
+}  // namespace rmr
