@@ -1,0 +1,434 @@
+#!/usr/bin/env python3
+import argparse
+import hashlib
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+TABLE_HEAD = """Mutants
+=======
+
+These are deliberate test bugs. Each row is a one-line fault in the RTL,
+and its test must fail when the fault is present. ``make mutants`` applies
+every row to its own copy of ``rtl/`` in the build folder, never to the
+design itself, and runs the named test against it. A build error or a
+wall-clock time-out does not count as a kill.
+
+Rows are added by ``dv/scripts/mutants.py draw`` and are never rewritten. A
+row leaves the table only when it does not build or its line is gone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Line
+     - Old text
+     - New text
+     - Test
+"""
+
+# The package holds configuration values and width helpers, not logic.
+SKIPPED_FILES = {"rmr_pkg.sv"}
+
+SKIPPED_LINE = re.compile(
+    r"`|\b(assert|assume|cover|property|sequence|import|module|endmodule|parameter|localparam|"
+    r"typedef|input|output|logic|genvar|function|for)\b|\$\w+"
+)
+CONTROL_LINE = re.compile(r"\b(if|case|casez|casex)\b|valid|ready|(_en|_enable)\b|\ben_|\benable")
+ASSERTION_SECTION = re.compile(r"^\s*//\s*ASSERTIONS")
+
+OPERATORS = ("flip_equality", "swap_logic", "drop_not", "nudge_constant", "fix_condition", "swap_less")
+
+
+# OPERATORS
+def code_part(text):
+    return text.split("//", 1)[0]
+
+
+def outside_brackets(text, position):
+    return text[:position].count("[") == text[:position].count("]")
+
+
+def flip_equality(code):
+    for match in re.finditer(r"(?<![=!<>])(==|!=)(?!=)", code):
+        new = "!=" if match.group(1) == "==" else "=="
+        return code[:match.start()] + new + code[match.end():]
+    return None
+
+
+def swap_logic(code):
+    match = re.search(r"&&|\|\|", code)
+    if not match:
+        return None
+    new = "||" if match.group(0) == "&&" else "&&"
+    return code[:match.start()] + new + code[match.end():]
+
+
+def drop_not(code):
+    match = re.search(r"!(?!=)", code)
+    if not match:
+        return None
+    return code[:match.start()] + code[match.end():]
+
+
+def nudge_constant(code, down):
+    literal = re.compile(r"(?<![\w'.$])(?:(\d+)'([dhb])([0-9a-fA-F_]+)|(\d+))(?![\w'.])")
+    for match in literal.finditer(code):
+        if not outside_brackets(code, match.start()):
+            continue
+        if match.group(4) is not None:
+            value = int(match.group(4))
+            value = value - 1 if down and value > 0 else value + 1
+            new = str(value)
+        else:
+            width, base, digits = int(match.group(1)), match.group(2), match.group(3).replace("_", "")
+            radix = {"d": 10, "h": 16, "b": 2}[base]
+            value = int(digits, radix)
+            step = -1 if (down and value > 0) or value + 1 >= (1 << width) else 1
+            value += step
+            text = {"d": str(value), "h": format(value, "x"), "b": format(value, f"0{width}b")}[base]
+            new = f"{width}'{base}{text}"
+        return code[:match.start()] + new + code[match.end():]
+    return None
+
+
+def matching_paren(code, start):
+    depth = 0
+    for index in range(start, len(code)):
+        if code[index] == "(":
+            depth += 1
+        elif code[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return None
+
+
+def fix_condition(code, value):
+    constant = "1'b1" if value else "1'b0"
+    match = re.search(r"\bif\s*\(", code)
+    if match:
+        close = matching_paren(code, match.end() - 1)
+        if close is None:
+            return None
+        return code[:match.end()] + constant + code[close:]
+    match = re.search(r"(<=|(?<![=!<>])=(?!=))([^=?]+)\?", code)
+    if match and code.count("?") == 1:
+        return code[:match.start(2)] + f" {constant} " + code[match.end(2):]
+    return None
+
+
+def swap_less(code):
+    # A <= that follows an lvalue at the start of a statement is an assignment.
+    assignment = re.compile(r"(^|[;)]|\bbegin\b|\belse\b)\s*[\w.\[\]:+\-*' ]+$")
+    for match in re.finditer(r"(?<!<)<(?!<)(=)?", code):
+        if match.group(1) and assignment.search(code[:match.start()]):
+            continue
+        new = "<" if match.group(1) else "<="
+        return code[:match.start()] + new + code[match.end():]
+    return None
+
+
+def mutate(code, operator, choice):
+    if operator == "flip_equality":
+        return flip_equality(code)
+    if operator == "swap_logic":
+        return swap_logic(code)
+    if operator == "drop_not":
+        return drop_not(code)
+    if operator == "nudge_constant":
+        return nudge_constant(code, down=choice % 2 == 1)
+    if operator == "fix_condition":
+        return fix_condition(code, value=choice % 2 == 1)
+    return swap_less(code)
+
+
+def pick_mutation(path, text):
+    code = code_part(text)
+    digest = int(hashlib.sha256(f"{path}\n{text}".encode()).hexdigest(), 16)
+    options = [operator for operator in OPERATORS if mutate(code, operator, digest) not in (None, code)]
+    if not options:
+        return None
+    operator = options[digest % len(options)]
+    return mutate(code, operator, digest // len(options)) + text[len(code):]
+
+
+# CANDIDATE LINES
+def candidates(root):
+    control, other = [], []
+    for path in sorted((root / "rtl").glob("*.sv")):
+        if path.name in SKIPPED_FILES:
+            continue
+        in_assertions = False
+        for number, line in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
+            if ASSERTION_SECTION.match(line):
+                in_assertions = True
+            if re.match(r"^\s*endmodule", line):
+                in_assertions = False
+            code = code_part(line).strip()
+            if in_assertions or not code or SKIPPED_LINE.search(code):
+                continue
+            if pick_mutation(path.name, line.strip()) is None:
+                continue
+            entry = f"rtl/{path.name}:{number}"
+            (control if CONTROL_LINE.search(code) else other).append(entry)
+    return control, other
+
+
+def tuple_of(entry):
+    file_name, number = entry.rsplit(":", 1)
+    return file_name, int(number)
+
+
+def random_source(path, seed):
+    blocks = []
+    block = seed.encode()
+    for _ in range(4096):
+        block = hashlib.sha256(block).digest()
+        blocks.append(block)
+    path.write_bytes(b"".join(blocks))
+
+
+def shuffle_pick(entries, count, source):
+    if count <= 0 or not entries:
+        return []
+    with tempfile.NamedTemporaryFile("w", suffix=".txt", delete=False) as handle:
+        handle.write("\n".join(entries) + "\n")
+        name = handle.name
+    try:
+        output = subprocess.run(
+            ["shuf", "-n", str(count), f"--random-source={source}", name],
+            check=True,
+            capture_output=True,
+            text=True,
+        ).stdout
+    finally:
+        Path(name).unlink()
+    return output.split()
+
+
+# TABLE
+def literal(text):
+    return f"``{text}``"
+
+
+def read_table(path):
+    rows = []
+    if not path.is_file():
+        return rows
+    cells = []
+    for line in path.read_text(encoding="utf-8").splitlines():
+        if line.startswith("   * - "):
+            if len(cells) == 5:
+                rows.append(cells)
+            cells = [line[len("   * - "):].strip()]
+        elif line.startswith("     - ") and cells:
+            cells.append(line[len("     - "):].strip())
+    if len(cells) == 5:
+        rows.append(cells)
+    table = []
+    for ident, where, old, new, test in rows[1:]:
+        file_name, number = where.rsplit(":", 1)
+        table.append({
+            "id": ident,
+            "file": file_name,
+            "line": int(number),
+            "old": old[2:-2],
+            "new": new[2:-2],
+            "test": test,
+        })
+    return table
+
+
+def default_test(root, file_name, fallback):
+    unit = Path(file_name).stem.removeprefix("rmr_")
+    if (root / "dv" / "unit" / unit / "tb.f").is_file():
+        return f"unit.{unit}.vl.s1"
+    return fallback
+
+
+def draw(args):
+    root = Path(args.root).resolve()
+    table_path = root / args.table
+    table = read_table(table_path)
+    taken = {(row["file"], row["line"]) for row in table}
+
+    fallback = args.test
+    regress = root / "dv" / "tests" / "regress.list"
+    if not fallback and regress.is_file():
+        for line in regress.read_text(encoding="utf-8").splitlines():
+            words = line.split("#", 1)[0].split()
+            if words:
+                fallback = words[0]
+                break
+
+    control, other = candidates(root)
+    control = [entry for entry in control if tuple_of(entry) not in taken]
+    other = [entry for entry in other if tuple_of(entry) not in taken]
+
+    work = Path(args.out).resolve() / "mutants"
+    work.mkdir(parents=True, exist_ok=True)
+    source = work / "random_source"
+    # Each draw has its own fixed source, so the same table always grows the same way.
+    random_source(source, f"remora-rat mutants {len(table)}")
+
+    half = (args.count + 1) // 2
+    drawn = shuffle_pick(control, half, source) + shuffle_pick(other, args.count - half, source)
+    if len(drawn) < args.count:
+        print(f"only {len(drawn)} lines could be drawn", file=sys.stderr)
+
+    new_rows = []
+    for entry in drawn:
+        file_name, number = tuple_of(entry)
+        text = (root / file_name).read_text(encoding="utf-8").splitlines()[number - 1].strip()
+        mutated = pick_mutation(Path(file_name).name, text)
+        test = default_test(root, file_name, fallback)
+        if not test:
+            print("no test to name: give --test", file=sys.stderr)
+            return 1
+        ident = f"M{len(table) + len(new_rows) + 1:02d}"
+        new_rows.append((ident, f"{file_name}:{number}", text, mutated, test))
+
+    if not table_path.is_file():
+        table_path.write_text(TABLE_HEAD, encoding="utf-8")
+    with open(table_path, "a", encoding="utf-8") as handle:
+        for ident, where, old, new, test in new_rows:
+            handle.write(f"   * - {ident}\n     - {where}\n     - {literal(old)}\n     - {literal(new)}\n"
+                         f"     - {test}\n")
+    for row in new_rows:
+        print("  ".join(row))
+    return 0
+
+
+# RUNS
+def copy_tree(root, destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    destination.mkdir(parents=True)
+    for name in ("rtl", "dv", "tools"):
+        shutil.copytree(root / name, destination / name)
+    shutil.copy(root / "Makefile", destination / "Makefile")
+
+
+def apply(tree, row):
+    path = tree / row["file"]
+    if not path.is_file():
+        return "line gone"
+    lines = path.read_text(encoding="utf-8").splitlines(keepends=True)
+    index = row["line"] - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines), encoding="utf-8")
+    return None
+
+
+def run_test(tree, out, label, timeout):
+    command = ["make", "-C", str(tree), "--no-print-directory", f"OUT={out}", f"ONLY={label}",
+               f"TEST_TIMEOUT={timeout}", "UNIT_WARNINGS=-Wall -Wno-fatal", "test"]
+    log = out / "mutant_run.log"
+    out.mkdir(parents=True, exist_ok=True)
+    with open(log, "w", encoding="utf-8") as handle:
+        subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, check=False)
+    results = out / "test" / "results.tsv"
+    if not results.is_file():
+        return "FAIL", f"no result, see {log}"
+    for line in results.read_text(encoding="utf-8").splitlines():
+        name, status, reason = (line.split("\t") + ["", ""])[:3]
+        if name == label:
+            return status, reason
+    return "FAIL", f"no result for {label}, see {log}"
+
+
+def builds(tree):
+    check = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/rmr_rat.f", "--top-module", "rmr_rat"],
+        cwd=tree,
+        capture_output=True,
+        text=True,
+        check=False,
+    )
+    return check.returncode == 0
+
+
+def run(args):
+    root = Path(args.root).resolve()
+    table = read_table(root / args.table)
+    if args.ids:
+        known = {row["id"] for row in table}
+        for ident in args.ids:
+            if ident not in known:
+                print(f"{ident} is not in {args.table}", file=sys.stderr)
+                return 1
+        table = [row for row in table if row["id"] in args.ids]
+    if not table:
+        print(f"no mutant to run in {args.table}")
+        return 1
+
+    work = Path(args.out).resolve() / "mutants"
+    clean_tree = work / "clean" / "src"
+    copy_tree(root, clean_tree)
+    clean = {}
+    for label in sorted({row["test"] for row in table}):
+        status, reason = run_test(clean_tree, work / "clean" / "build", label, args.timeout)
+        clean[label] = (status, reason)
+
+    verdicts = []
+    for row in table:
+        label = row["test"]
+        if clean[label][0] != "PASS":
+            verdicts.append((row, "no verdict", f"{label} fails without the mutant: {clean[label][1]}"))
+            continue
+        tree = work / row["id"] / "src"
+        copy_tree(root, tree)
+        problem = apply(tree, row)
+        if problem:
+            verdicts.append((row, "no verdict", problem))
+            continue
+        if not builds(tree):
+            verdicts.append((row, "no verdict", "does not build"))
+            continue
+        status, reason = run_test(tree, work / row["id"] / "build", label, args.timeout)
+        if status == "PASS":
+            verdicts.append((row, "survived", ""))
+        elif reason.startswith("missing binary"):
+            verdicts.append((row, "no verdict", "does not build"))
+        elif reason.startswith("time-out"):
+            verdicts.append((row, "no verdict", reason))
+        else:
+            verdicts.append((row, "killed", reason))
+        print(f"{row['id']}  {verdicts[-1][1]}", flush=True)
+
+    print()
+    for row, verdict, reason in verdicts:
+        print(f"{row['id']}  {row['file']}:{row['line']}  {row['test']}  {verdict}  {reason}".rstrip())
+    killed = sum(verdict == "killed" for _, verdict, _ in verdicts)
+    print(f"\n{killed} killed, {len(verdicts) - killed} not killed")
+    return 0 if killed == len(verdicts) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Draw one-line RTL faults and run them against their tests.")
+    parser.add_argument("--root", default=".", help="repository root")
+    parser.add_argument("--table", default="dv/tests/mutants.rst")
+    parser.add_argument("--out", default="build")
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="add rows to the table")
+    draw_parser.add_argument("count", type=int)
+    draw_parser.add_argument("--test", help="test for lines of units without a testbench of their own")
+    run_parser = commands.add_parser("run", help="run rows against their tests")
+    run_parser.add_argument("ids", nargs="*")
+    run_parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one test, in seconds")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
