@@ -33,15 +33,187 @@ module rmr_commit_map
   output logic [Cfg.FpArchRegs-1:0][PregBits-1:0]  fp_map_o,
   output logic                                     busy_o
 );
-  assign commit_ready_o = '0;
-  assign c1_row_o = '0;
-  assign int_release_valid_o = '0;
-  assign int_release_preg_o = '0;
-  assign int_commit_pops_o = '0;
-  assign fp_release_valid_o = '0;
-  assign fp_release_preg_o = '0;
-  assign fp_commit_pops_o = '0;
-  assign int_map_o = '0;
-  assign fp_map_o = '0;
-  assign busy_o = '0;
+
+  localparam int unsigned IntArch = Cfg.IntArchRegs;
+  localparam int unsigned FpArch = Cfg.FpArchRegs;
+  localparam int unsigned ArchBits = rmr_arch_bits(Cfg);
+
+  // HANDSHAKE
+  logic ready_q;
+  logic accept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign commit_ready_o = ready_q;
+  assign accept         = commit_valid_i && ready_q;
+
+  // C1
+  logic                 c1_valid_q;
+  logic [  RowBits-1:0] c1_row_q;
+  logic [CountBits-1:0] c1_first_q;
+  logic [CountBits-1:0] c1_count_q;
+  logic [  CountBits:0] c1_end;
+  logic [        W-1:0] c1_commit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_valid_q <= 1'b0;
+      c1_row_q   <= '0;
+      c1_first_q <= '0;
+      c1_count_q <= '0;
+    end else begin
+      c1_valid_q <= accept;
+      if (accept) begin
+        c1_row_q   <= commit_row_i;
+        c1_first_q <= commit_slot_i;
+        c1_count_q <= commit_req_i.count;
+      end
+    end
+  end
+
+  assign c1_row_o = c1_row_q;
+  assign c1_end   = {1'b0, c1_first_q} + {1'b0, c1_count_q};
+
+  always_comb begin
+    for (int slot = 0; slot < W; slot++) begin
+      c1_commit[slot] = c1_valid_q && ((CountBits + 1)'(slot) >= {1'b0, c1_first_q})
+          && ((CountBits + 1)'(slot) < c1_end);
+    end
+  end
+
+  // C2
+  logic       [W-1:0] c2_commit_q;
+  log_entry_t [W-1:0] c2_entry_q;  // data, not reset
+  logic       [W-1:0] c2_write;
+  logic       [W-1:0] c2_int_write;
+  logic       [W-1:0] c2_fp_write;
+  logic       [W-1:0] c2_int_alloc;
+  logic       [W-1:0] c2_fp_alloc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c2_commit_q <= '0;
+    end else begin
+      c2_commit_q <= c1_commit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c1_valid_q) begin
+      c2_entry_q <= c1_entry_i;
+    end
+  end
+
+  // RELEASES
+  always_comb begin
+    for (int slot = 0; slot < W; slot++) begin
+      c2_write[slot] = c2_commit_q[slot] && c2_entry_q[slot].rd_valid;
+      c2_int_write[slot] = c2_write[slot] && !c2_entry_q[slot].rd_fp;
+      c2_fp_write[slot] = c2_write[slot] && c2_entry_q[slot].rd_fp;
+      c2_int_alloc[slot] = c2_commit_q[slot] && c2_entry_q[slot].alloc && !c2_entry_q[slot].rd_fp;
+      c2_fp_alloc[slot] = c2_commit_q[slot] && c2_entry_q[slot].alloc && c2_entry_q[slot].rd_fp;
+
+      int_release_valid_o[slot] = c2_int_write[slot] && (c2_entry_q[slot].old_preg != '0);
+      int_release_preg_o[slot] = c2_entry_q[slot].old_preg;
+      fp_release_valid_o[slot] = c2_fp_write[slot];
+      fp_release_preg_o[slot] = c2_entry_q[slot].old_preg;
+    end
+  end
+
+  always_comb begin
+    int_commit_pops_o = '0;
+    fp_commit_pops_o  = '0;
+    for (int slot = 0; slot < W; slot++) begin
+      int_commit_pops_o = int_commit_pops_o + CountBits'(c2_int_alloc[slot]);
+      fp_commit_pops_o  = fp_commit_pops_o + CountBits'(c2_fp_alloc[slot]);
+    end
+  end
+
+  // ARCHITECTURAL MAP
+  // Integer entry 0 has no flop, because x0 always maps to p0.
+  logic [IntArch-1:1][PregBits-1:0] int_map_q;
+  logic [IntArch-1:1][PregBits-1:0] int_map_d;
+  logic [ FpArch-1:0][PregBits-1:0] fp_map_q;
+  logic [ FpArch-1:0][PregBits-1:0] fp_map_d;
+
+  // Slots are applied in order, so the youngest write of a register wins.
+  always_comb begin
+    int_map_d = int_map_q;
+    fp_map_d  = fp_map_q;
+    for (int slot = 0; slot < W; slot++) begin
+      for (int arch = 1; arch < IntArch; arch++) begin
+        if (c2_int_write[slot] && c2_entry_q[slot].rd == ArchBits'(arch)) begin
+          int_map_d[arch] = c2_entry_q[slot].new_preg;
+        end
+      end
+      for (int arch = 0; arch < FpArch; arch++) begin
+        if (c2_fp_write[slot] && c2_entry_q[slot].rd == ArchBits'(arch)) begin
+          fp_map_d[arch] = c2_entry_q[slot].new_preg;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      int_map_q <= '0;
+      for (int arch = 0; arch < FpArch; arch++) begin
+        fp_map_q[arch] <= PregBits'(arch);
+      end
+    end else begin
+      int_map_q <= int_map_d;
+      fp_map_q  <= fp_map_d;
+    end
+  end
+
+  assign int_map_o = {int_map_q, PregBits'(0)};
+  assign fp_map_o  = fp_map_q;
+  assign busy_o    = c1_valid_q || (c2_commit_q != '0);
+
+  // Only the count is used here. PC, address and history feed predictor training, which
+  // this release does not build.
+  logic unused_commit_fields;
+  assign unused_commit_fields = ^commit_req_i;
+
+  // ASSERTIONS
+  a_commit_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !accept || (commit_req_i.count != '0 && commit_req_i.count <= CountBits'(W)));
+
+  a_commit_within_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !accept || {1'b0, commit_slot_i} + {1'b0, commit_req_i.count} <= (CountBits + 1)'(W));
+
+  a_c1_bounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !c1_valid_q || ({1'b0, c1_row_q} < (RowBits + 1)'(Cfg.RobRows) && c1_count_q != '0
+        && c1_end <= (CountBits + 1)'(W)));
+
+  for (genvar slot = 0; slot < W; slot++) begin : g_check
+    a_no_p0_release :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !int_release_valid_o[slot] || int_release_preg_o[slot] != '0);
+
+    a_alloc_has_rd :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(c2_commit_q[slot] && c2_entry_q[slot].alloc) || c2_entry_q[slot].rd_valid);
+
+    a_int_alloc_not_p0 :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !c2_int_alloc[slot] || c2_entry_q[slot].new_preg != '0);
+
+    a_rd_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !c2_write[slot] || (c2_entry_q[slot].rd_fp
+                          ? {1'b0, c2_entry_q[slot].rd} < (ArchBits + 1)'(FpArch)
+                          : c2_entry_q[slot].rd != '0
+                            && {1'b0, c2_entry_q[slot].rd} < (ArchBits + 1)'(IntArch)));
+  end
+
 endmodule

@@ -35,12 +35,187 @@ module rmr_rename_log
   input  logic [RowBits-1:0]      cut_row_i,
   input  logic [CountBits-1:0]    cut_len_i
 );
-  assign tail_row_o = '0;
-  assign row_avail_o = '0;
-  assign rows_used_o = '0;
-  assign commit_row_o = '0;
-  assign commit_slot_o = '0;
-  assign c1_entry_o = '0;
-  assign walk_entry_o = '0;
-  assign row_len_o = '0;
+
+  localparam int unsigned Rows = Cfg.RobRows;
+
+  function automatic logic [RowBits-1:0] next_row(logic [RowBits-1:0] row);
+    return (row == RowBits'(Rows - 1)) ? '0 : row + 1'b1;
+  endfunction
+
+  // STATE
+  log_entry_t [Rows-1:0][W-1:0] entry_q;  // data, not reset
+  logic [Rows-1:0][CountBits-1:0] len_q;
+  logic [RowBits-1:0] tail_q;
+  logic [RowBits-1:0] commit_row_q;
+  logic [CountBits-1:0] commit_slot_q;
+  logic [RowCountBits-1:0] in_flight_q;  // 0 to Rows, so a full log is told from an empty one
+
+  logic [RowBits-1:0] tail_d;
+  logic [RowBits-1:0] commit_row_d;
+  logic [CountBits-1:0] commit_slot_d;
+  logic [RowCountBits-1:0] in_flight_d;
+
+  // COMMIT POSITION
+  logic [CountBits-1:0] commit_len;
+  logic [CountBits:0] commit_end;  // slot after this cycle's commit
+  logic commit_done;
+
+  assign commit_end  = {1'b0, commit_slot_q} + (commit_i ? {1'b0, commit_count_i} : '0);
+  assign commit_done = commit_i && (commit_end == {1'b0, commit_len});
+
+  // CUT
+  logic [  RowBits:0] cut_offset;
+  logic [RowBits-1:0] cut_age;  // rows from the commit row to the cut row
+  logic               cut_keeps;
+  logic               cut_frees;
+  logic               commit_row_free;
+
+  assign cut_offset = {1'b0, cut_row_i} - {1'b0, commit_row_q};
+  assign cut_age = cut_offset[RowBits] ? RowBits'(cut_offset + (RowBits + 1)'(Rows))
+      : cut_offset[RowBits-1:0];
+  assign cut_keeps = cut_len_i != '0;
+
+  // The commit row is also freed when the cut leaves no slot of it uncommitted. Commit
+  // never runs past a kept slot, so this cycle's commit is counted before the test.
+  assign cut_frees = cut_i && cut_keeps && (cut_row_i == commit_row_q)
+      && (commit_end >= {1'b0, cut_len_i});
+  assign commit_row_free = commit_done || cut_frees;
+
+  // NEXT STATE
+  always_comb begin
+    commit_row_d  = commit_row_q;
+    commit_slot_d = commit_end[CountBits-1:0];
+    if (commit_row_free) begin
+      commit_row_d  = next_row(commit_row_q);
+      commit_slot_d = '0;
+    end
+
+    tail_d      = tail_q;
+    in_flight_d = in_flight_q - RowCountBits'(commit_done);
+    if (cut_i) begin
+      tail_d = cut_keeps ? next_row(cut_row_i) : cut_row_i;
+      in_flight_d = RowCountBits'(cut_age) + RowCountBits'(cut_keeps)
+          - RowCountBits'(commit_row_free);
+    end else if (alloc_i) begin
+      tail_d      = next_row(tail_q);
+      in_flight_d = in_flight_q + 1'b1 - RowCountBits'(commit_done);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q        <= '0;
+      commit_row_q  <= '0;
+      commit_slot_q <= '0;
+      in_flight_q   <= '0;
+    end else begin
+      tail_q        <= tail_d;
+      commit_row_q  <= commit_row_d;
+      commit_slot_q <= commit_slot_d;
+      in_flight_q   <= in_flight_d;
+    end
+  end
+
+  // ROWS
+  for (genvar row = 0; row < Rows; row++) begin : g_row
+    logic alloc_here;
+    logic cut_here;
+
+    assign alloc_here = alloc_i && (tail_q == RowBits'(row));
+    assign cut_here   = cut_i && (cut_row_i == RowBits'(row));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        len_q[row] <= '0;
+      end else if (alloc_here) begin
+        len_q[row] <= alloc_len_i;
+      end else if (cut_here) begin
+        len_q[row] <= cut_len_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_here) begin
+        entry_q[row] <= alloc_entry_i;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign tail_row_o    = tail_q;
+  assign row_avail_o   = in_flight_q != RowCountBits'(Rows);
+  assign rows_used_o   = in_flight_q;
+  assign commit_row_o  = commit_row_q;
+  assign commit_slot_o = commit_slot_q;
+  assign row_len_o     = len_q;
+
+  // READS
+  // The reads are AND-OR selects, so an index past the last row reads zero instead of an
+  // undefined value when the row count is no power of two.
+  always_comb begin
+    commit_len   = '0;
+    c1_entry_o   = '0;
+    walk_entry_o = '0;
+    for (int row = 0; row < Rows; row++) begin
+      commit_len |= len_q[row] & {CountBits{commit_row_q == RowBits'(row)}};
+      c1_entry_o |= entry_q[row] & {$bits(entry_q[row]) {c1_row_i == RowBits'(row)}};
+      walk_entry_o |= entry_q[row] & {$bits(entry_q[row]) {walk_row_i == RowBits'(row)}};
+    end
+  end
+
+  // ASSERTIONS
+  logic [RowBits:0] tail_sum;  // commit row plus rows in flight, before the wrap
+
+  assign tail_sum = {1'b0, commit_row_q} + (RowBits + 1)'(in_flight_q);
+
+  a_pointers_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    {1'b0, tail_q} < (RowBits + 1)'(Rows) && {1'b0, commit_row_q} < (RowBits + 1)'(Rows)
+        && in_flight_q <= RowCountBits'(Rows));
+
+  a_tail_follows_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((tail_sum >= (RowBits + 1)'(Rows)) ? tail_sum - (RowBits + 1)'(Rows) : tail_sum)
+        == {1'b0, tail_q});
+
+  a_commit_slot_in_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (in_flight_q == '0) ? (commit_slot_q == '0) : (commit_slot_q < commit_len));
+
+  a_alloc_row_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !alloc_i || row_avail_o);
+
+  a_alloc_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !alloc_i || (alloc_len_i != '0 && alloc_len_i <= CountBits'(W)));
+
+  a_alloc_cut_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc_i && cut_i));
+
+  a_commit_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !commit_i || (commit_count_i != '0 && commit_count_i <= CountBits'(W)));
+
+  a_commit_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_i || in_flight_q != '0);
+
+  a_commit_within_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !commit_i || commit_end <= {1'b0, commit_len});
+
+  a_cut_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !cut_i || ({1'b0, cut_row_i} < (RowBits + 1)'(Rows) && RowCountBits'(cut_age) < in_flight_q));
+
+  a_cut_shortens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !cut_i || cut_len_i <= len_q[cut_row_i]);
+
+  a_commit_kept_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(cut_i && commit_i && cut_row_i == commit_row_q) || commit_end <= {1'b0, cut_len_i});
+
+  a_empty_cut_at_row_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(cut_i && !cut_keeps && cut_row_i == commit_row_q) || commit_slot_q == '0);
+
 endmodule
