@@ -90,29 +90,106 @@ void recovery_last_slot(Bench& b) {
   b.check(dc.out.row == next_row(b, d[0].out.row), "the correct path does not take the row after the short row");
 }
 
-void recovery_discards_r2_group(Bench& b) {
+struct R2Recovery {
+  uint64_t accepted = 0;
+  DispatchRecord branch;
+  unsigned younger_rows = 0;  // dispatched after the branch, up to the cycle of acceptance
+  unsigned r2_group = 0;
+  RecoveryTiming timing;
+};
+
+// Mispredicts a branch while decode still streams groups, so that the next
+// group completes renaming in the cycle the recovery is accepted.
+R2Recovery mispredict_with_r2_group(Bench& b, const std::vector<Group>& groups, unsigned branch_index,
+                                    unsigned branch_slot) {
+  R2Recovery out;
+  std::vector<unsigned> ids;
+  for (const Group& g : groups) ids.push_back(b.send(g));
+  out.branch = wait_dispatch(b, ids[branch_index]);
+  b.run(2);
+  if (b.failed()) return out;
+
+  out.accepted = b.now();
+  b.resolve(0, out.branch.out.row, branch_slot, true);
+  out.timing = observe_recovery(b);
+  if (b.failed()) return out;
+
+  // Younger rows dispatched by then, and the oldest group left at decode
+  unsigned index = branch_index + 1;
+  for (; index < ids.size(); index++) {
+    const DispatchRecord* record = b.dispatched(ids[index]);
+    if (!record || record->cycle > out.accepted) break;
+    out.younger_rows++;
+  }
+  b.check(index < ids.size(), "every group was dispatched before the mispredict");
+  if (b.failed()) return out;
+  out.r2_group = ids[index];
+
+  const uint64_t t = out.accepted;
+  const unsigned size = static_cast<unsigned>(groups[index].size());
+  const unsigned renamed_at_t = b.count_events([&](const Cycle& c) { return c.cycle == t && c.events.renamed > 0; });
+  const unsigned size_at_t = b.count_events([&](const Cycle& c) { return c.cycle == t && c.events.renamed == size; });
+  std::ostringstream text;
+  text << "no group completed renaming in cycle " << t << " of the mispredict, so the stimulus missed the case";
+  b.check(renamed_at_t == 1, text.str());
+  b.check(size_at_t == 1, "the group renamed in the cycle of the mispredict is not the oldest one left at decode");
+  b.check(b.decode_fire_cycle(out.r2_group) < t, "the group renamed with the mispredict was not yet decoded");
+  return out;
+}
+
+void recovery_undoes_r2_group(Bench& b) {
   scripted(b);
   const Config& cfg = b.cfg();
-  unsigned branch_group = 0;
+
+  // Walked: the row of the group in R2 costs one walk cycle
+  std::vector<Group> groups;
   for (unsigned i = 0; i < 12; i++) {
-    const unsigned id = b.send(i == 2 ? with_branch(alu_group(cfg, i), 2, false) : alu_group(cfg, i));
-    if (i == 2) branch_group = id;
+    groups.push_back(i == 2 ? with_branch(alu_group(cfg, i), 2, false) : alu_group(cfg, i, 2 + i % 5));
   }
-  const DispatchRecord branch = wait_dispatch(b, branch_group);
-  b.run(2);
+  R2Recovery r = mispredict_with_r2_group(b, groups, 2, 2);
+  if (b.failed()) return;
+  const unsigned rows = 1 + r.younger_rows + 1;
+  std::ostringstream text;
+  text << "walked mispredict in cycle " << r.accepted << " with " << r.younger_rows << " younger rows dispatched and "
+       << "one renamed in R2: expected " << rows << " walk cycles and decode_ready at " << r.accepted + 2 + rows
+       << ", seen " << r.timing.walk_cycles << " and " << r.timing.ready_high;
+  b.check(r.timing.walk_cycles == rows && r.timing.ready_high == r.accepted + 2 + rows, text.str());
+
+  DispatchRecord dc = wait_dispatch(b, b.send(alu_group(cfg, 20)));
+  b.check(dc.out.row == next_row(b, r.branch.out.row), "the correct path does not take the row after the branch");
+  b.check(dc.out.slot[0].rd.preg == r.branch.out.slot[3].rd.preg,
+          "the correct path does not reuse the first register of the squashed µops");
+  b.check(b.dispatched(r.r2_group) == nullptr, "the group renamed with the mispredict was dispatched");
+  commit_everything(b);
   if (b.failed()) return;
 
-  // Decode is still busy, so a group is in R2 when the mispredict arrives
-  const uint64_t t = b.now();
-  b.resolve(0, branch.out.row, 2, true);
-  const RecoveryTiming timing = observe_recovery(b);
-  const unsigned younger =
-      b.count_events([&](const Cycle& c) { return c.dispatch_valid && c.cycle > branch.cycle && c.cycle <= t; });
-  const unsigned rows = 1 + younger;
-  std::ostringstream text;
-  text << "walked mispredict in cycle " << t << " over " << rows << " renamed rows: expected decode_ready at "
-       << t + 2 + rows << ", seen " << timing.ready_high << " after " << timing.walk_cycles << " walk cycles";
-  b.check(timing.ready_high == t + 2 + rows && timing.walk_cycles == rows, text.str());
+  // Checkpointed: the branch snapshot covers the R2 row, whose own snapshot is freed
+  groups = {alu_group(cfg, 30), with_branch(alu_group(cfg, 31), 2, true)};
+  for (unsigned i = 0; i < 8; i++) groups.push_back(with_branch(alu_group(cfg, 32 + i, 2 + i % 5), 1, true));
+  r = mispredict_with_r2_group(b, groups, 1, 2);
+  if (b.failed()) return;
+  b.check(r.branch.out.slot[2].snap_valid && r.branch.out.slot[2].snap_id == 0,
+          "the mispredicted branch did not take snapshot 0");
+  const uint64_t t = r.accepted;
+  b.check(b.count_events([&](const Cycle& c) { return c.cycle == t && c.events.snap_taken; }) == 1,
+          "the group renamed with the mispredict raised no snap_taken");
+  expect_ready_at(b, r.timing, 0, "checkpointed mispredict with a group in R2");
+
+  const unsigned count = cfg.snapshots;
+  std::vector<unsigned> ids;
+  for (unsigned i = 0; i < count; i++) ids.push_back(b.send(with_branch(alu_group(cfg, 40 + i), 0, true)));
+  for (unsigned i = 0; i < count && !b.failed(); i++) {
+    const DispatchRecord d = wait_dispatch(b, ids[i]);
+    if (b.failed()) return;
+    if (i == 0) {
+      b.check(d.out.row == next_row(b, r.branch.out.row), "the correct path does not take the row after the branch");
+    }
+    std::ostringstream snap;
+    snap << "correct-path group " << i << ": expected snapshot " << i << ", seen valid " << d.out.slot[0].snap_valid
+         << " id " << d.out.slot[0].snap_id;
+    b.check(d.out.slot[0].snap_valid && d.out.slot[0].snap_id == i, snap.str());
+  }
+  b.check(b.dispatched(r.r2_group) == nullptr, "the group renamed with the mispredict was dispatched");
 }
 
 void snapshots_exhausted(Bench& b) {
@@ -306,7 +383,7 @@ void add_recovery_tests(std::vector<TestCase>& tests) {
   tests.push_back({"recovery_checkpointed", recovery_checkpointed, true});
   tests.push_back({"recovery_walked", recovery_walked, true});
   tests.push_back({"recovery_last_slot", recovery_last_slot, true});
-  tests.push_back({"recovery_discards_r2_group", recovery_discards_r2_group, true});
+  tests.push_back({"recovery_undoes_r2_group", recovery_undoes_r2_group, true});
   tests.push_back({"snapshots_exhausted", snapshots_exhausted, true});
   tests.push_back({"resolve_squashed_ignored", resolve_squashed_ignored, true});
   tests.push_back({"retarget_no_snapshot", retarget_no_snapshot, true});

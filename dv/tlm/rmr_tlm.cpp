@@ -62,6 +62,7 @@ enum class RowState { Free, Live, Squashed };
 
 struct Row {
   RowState state = RowState::Free;
+  bool dispatched = false;
   uint64_t serial = 0;
   unsigned renamed = 0;  // µops renamed into the row
   unsigned length = 0;   // µops not squashed
@@ -105,6 +106,14 @@ struct Episode {
   std::deque<unsigned> walk;  // rows still to walk, youngest first
 };
 
+struct RecoveryPoint {
+  uint64_t point = 0;
+  unsigned priority = 0;  // flush, then lane 0, then lane 1
+  unsigned row = 0;
+  unsigned keep = 0;
+  bool exception = false;
+};
+
 struct DispatchRegister {
   bool occupied = false;
   bool counted = false;
@@ -145,7 +154,9 @@ class TlmState {
   void rename(const Cycle& c, unsigned& renamed, unsigned& zero_idioms, unsigned& moves,
               bool& snap_taken, bool& snap_unavailable);
   void commit(const Cycle& c);
-  bool arbitrate(const Cycle& c);
+  const Uop* uop_in_flight(unsigned row, unsigned slot) const;
+  bool select_point(const Cycle& c, RecoveryPoint& best) const;
+  bool arbitrate(const Cycle& c, bool accept, const RecoveryPoint& chosen);
   void recover(uint64_t t, unsigned row, unsigned keep, bool exception);
   void undo_from(uint64_t t, uint64_t point);
   void finish_episode(uint64_t t);
@@ -273,10 +284,24 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
   check_quiet_events(c);
   check_dispatch(c);
   take_walk_cycle(c);
-  if (c.dispatch_fire) dispatch_.occupied = false;
+  if (c.dispatch_fire && dispatch_.occupied) {
+    rows_[dispatch_.expected.row].dispatched = true;
+    dispatch_.occupied = false;
+  }
 
   // RENAME
-  const bool renamed_now = !next.in_reset && next.dispatch_valid && (!c.dispatch_valid || c.dispatch_fire);
+  // A group that completes renaming in the cycle a recovery is accepted never
+  // shows at dispatch, so only its events tell. It is renamed first, and the
+  // recovery then undoes it with the other squashed groups.
+  RecoveryPoint chosen;
+  const bool recovery = select_point(c, chosen);
+  const bool register_free = !c.dispatch_valid || c.dispatch_fire;
+  const bool renamed_now =
+      !next.in_reset && (recovery ? c.events.renamed != 0 : next.dispatch_valid && register_free);
+  if (renamed_now && !register_free) {
+    fail(t, "a group completed renaming while the dispatch register was full");
+    return;
+  }
   unsigned renamed = 0;
   unsigned zero_idioms = 0;
   unsigned moves = 0;
@@ -305,7 +330,7 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
   }
 
   // RESOLVE AND FLUSH
-  const bool accepted = arbitrate(c);
+  const bool accepted = arbitrate(c, recovery, chosen);
   if (accepted && next.dispatch_valid && !next.in_reset) {
     fail(next.cycle, "dispatch_valid is high in the cycle after a recovery was accepted");
   }
@@ -492,16 +517,16 @@ void TlmState::rename(const Cycle& c, unsigned& renamed, unsigned& zero_idioms, 
                       bool& snap_unavailable) {
   const uint64_t t = c.cycle;
   if (pending_.empty()) {
-    fail(t + 1, "dispatch shows a group that was never accepted at decode or was discarded");
+    fail(t, "a group completed renaming that was never accepted at decode or was discarded");
     return;
   }
   const PendingGroup pending = pending_.front();
   pending_.pop_front();
   if (pending.accepted + 1 > t) {
     std::ostringstream text;
-    text << "group accepted at decode in cycle " << pending.accepted << " is dispatched in cycle " << t + 1
-         << ", less than two cycles later";
-    fail(t + 1, text.str());
+    text << "group accepted at decode in cycle " << pending.accepted << " completed renaming in cycle " << t
+         << ", with dispatch less than two cycles after decode";
+    fail(t, text.str());
     return;
   }
 
@@ -660,18 +685,45 @@ void TlmState::apply_releases(uint64_t t) {
   }
 }
 
-// Picks the oldest mispredict or flush of the cycle and accepts it when it is
-// older than any recovery in progress. Returns whether one was accepted.
-bool TlmState::arbitrate(const Cycle& c) {
+const Uop* TlmState::uop_in_flight(unsigned row, unsigned slot) const {
+  if (row >= cfg_.rob_rows || slot >= cfg_.width) return nullptr;
+  const Row& r = rows_[row];
+  if (r.state == RowState::Free || !r.dispatched || slot >= r.renamed) return nullptr;
+  return &r.uop[slot];
+}
+
+// Picks the oldest point among the mispredicts and the flush of the cycle that
+// name a live µop. Returns whether it is accepted, which needs it older than
+// any recovery in progress.
+bool TlmState::select_point(const Cycle& c, RecoveryPoint& best) const {
+  std::vector<RecoveryPoint> points;
+  for (unsigned lane = 0; lane < 2; lane++) {
+    if (!c.resolve_fire[lane] || !c.resolve[lane].mispredict) continue;
+    const Resolve& rq = c.resolve[lane];
+    const Uop* u = uop_in_flight(rq.row, rq.slot);
+    if (!u || !u->cls.branch || u->squashed) continue;
+    points.push_back({key(rows_[rq.row].serial, rq.slot + 1), 1 + lane, rq.row, rq.slot + 1, false});
+  }
+  if (c.flush_fire) {
+    const Flush& fl = c.flush;
+    const Uop* u = uop_in_flight(fl.row, fl.slot);
+    if (u && !u->squashed) {
+      points.push_back({key(rows_[fl.row].serial, fl.slot), 0, fl.row, fl.slot, fl.kind == FlushKind::Exception});
+    }
+  }
+  if (points.empty()) return false;
+  best = *std::min_element(points.begin(), points.end(), [](const RecoveryPoint& a, const RecoveryPoint& b) {
+    return a.point != b.point ? a.point < b.point : a.priority < b.priority;
+  });
+  const bool in_progress = episode_.active && c.cycle > episode_.first_accept;
+  return !in_progress || best.point < episode_.point;
+}
+
+// Checks the resolves and the flush of the cycle, applies the point chosen by
+// select_point and frees the snapshots of resolved branches. Returns whether a
+// recovery was accepted.
+bool TlmState::arbitrate(const Cycle& c, bool accept, const RecoveryPoint& chosen) {
   const uint64_t t = c.cycle;
-  struct Request {
-    uint64_t point;
-    unsigned priority;
-    unsigned row;
-    unsigned keep;
-    bool exception;
-  };
-  std::vector<Request> requests;
   std::array<const Uop*, 2> live_branch{nullptr, nullptr};
 
   for (unsigned lane = 0; lane < 2; lane++) {
@@ -685,6 +737,10 @@ bool TlmState::arbitrate(const Cycle& c) {
       return false;
     }
     Row& row = rows_[rq.row];
+    if (!row.dispatched) {
+      fail(t, where.str() + " names a µop that has not been dispatched");
+      return false;
+    }
     Uop& u = row.uop[rq.slot];
     if (!u.cls.branch) {
       fail(t, where.str() + " names a µop that is no branch");
@@ -707,7 +763,6 @@ bool TlmState::arbitrate(const Cycle& c) {
       continue;
     }
     live_branch[lane] = &u;
-    if (rq.mispredict) requests.push_back({key(row.serial, rq.slot + 1), 1 + lane, rq.row, rq.slot + 1, false});
   }
 
   if (c.flush_fire) {
@@ -720,45 +775,35 @@ bool TlmState::arbitrate(const Cycle& c) {
       fail(t, where.str() + " names no µop in flight");
       return false;
     }
-    const Row& row = rows_[fl.row];
-    const Uop& u = row.uop[fl.slot];
+    if (!rows_[fl.row].dispatched) {
+      fail(t, where.str() + " names a µop that has not been dispatched");
+      return false;
+    }
+    const Uop& u = rows_[fl.row].uop[fl.slot];
     if (exception && (fl.row != commit_row_ || fl.slot != commit_slot_)) {
       fail(t, where.str() + " does not name the commit position");
       return false;
     }
-    if (u.squashed) {
-      if (!episode_.active) {
-        fail(t, where.str() + " names a squashed µop after its recovery ended");
-        return false;
-      }
-    } else {
-      requests.push_back({key(row.serial, fl.slot), 0, fl.row, fl.slot, exception});
+    if (u.squashed && !episode_.active) {
+      fail(t, where.str() + " names a squashed µop after its recovery ended");
+      return false;
     }
   }
 
   const bool in_progress = episode_.active && t > episode_.first_accept;
-  bool accepted = false;
-  if (!requests.empty()) {
-    const Request best = *std::min_element(requests.begin(), requests.end(), [](const Request& a, const Request& b) {
-      return a.point != b.point ? a.point < b.point : a.priority < b.priority;
-    });
-    if (!in_progress || best.point < episode_.point) {
-      recover(t, best.row, best.keep, best.exception);
-      accepted = true;
-    }
-  }
+  if (accept) recover(t, chosen.row, chosen.keep, chosen.exception);
 
   // Snapshot frees by resolve
   for (unsigned lane = 0; lane < 2; lane++) {
     const Uop* u = live_branch[lane];
     if (!u || u->squashed || !u->snap) continue;
-    if (in_progress || accepted) {
+    if (in_progress || accept) {
       snaps_[u->snap_id].free_at_end = true;
     } else {
       snap_frees_.push_back(u->snap_id);
     }
   }
-  return accepted;
+  return accept;
 }
 
 void TlmState::undo_from(uint64_t t, uint64_t point) {
