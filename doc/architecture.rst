@@ -161,7 +161,8 @@ row.
    * - State
      - Work
    * - Idle
-     - Resolved snapshots are freed. A request is accepted as the interface
+     - A resolved snapshot is freed at the end of the cycle, unless a
+       recovery is accepted in it. A request is accepted as the interface
        specification states.
    * - Restore
      - The cycle after any acceptance. Snapshots whose branches are squashed
@@ -177,6 +178,12 @@ row.
      - Waits until C1 and C2 are empty, copies the architectural map and
        the committed heads, frees every snapshot and cuts the log at the
        commit position.
+
+Snapshots resolved during a recovery are freed at the end of its last
+cycle, not in the first idle cycle after it. By then the branch may have
+committed and its row left flight, and a recovery accepted in that idle
+cycle would measure ages from the new commit row and could take the stale
+snapshot for a restore.
 
 Any acceptance, in any state, enters Restore next. Because the tail has
 already moved back over the rows undone, a retarget walks on from there,

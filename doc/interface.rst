@@ -477,7 +477,8 @@ Resolve
      - 1
      - the branch was mispredicted
 
-``resolve_ready_o`` is high outside reset. A branch is resolved once. A
+``resolve_ready_o`` is high outside reset. A branch is resolved once, and
+in an earlier cycle than the one in which it commits. A
 mispredict requests a recovery to the point just after the branch. A
 resolve of a branch squashed by a recovery may arrive in the cycle that
 recovery is accepted or while it is in progress, and is ignored. It must not
