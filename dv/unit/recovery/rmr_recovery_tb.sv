@@ -31,7 +31,10 @@ module rmr_recovery_tb;
     $fatal(1, "watchdog: the environments did not finish");
   end
 
+  // The done flags start random under Verilator, so wait until both
+  // environments have cleared them.
   initial begin
+    #1;
     wait (done_default === 1'b1 && done_formal === 1'b1);
     if (errors_default + errors_formal != 0) begin
       $fatal(1, "%0d errors", errors_default + errors_formal);
