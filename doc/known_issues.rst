@@ -1,0 +1,46 @@
+Known issues
+============
+
+Each line is a missing feature, a missed or unmeasured target, a failing
+test or a weakness found by review, with its reason.
+
+Features not built
+------------------
+
+- The sharing buffer and move elimination are not built. Every build
+  renames moves normally, ``move_elim`` is always zero and the move target
+  (90% of eligible moves eliminated) is not measured.
+- Memory bypass and the bypass predictor are not built. ``byp_load`` is
+  always zero and no bypass counts are reported. A bypass-mismatch flush is
+  taken as a recovery to the µop before the load, so the harness and the
+  directed tests already use it.
+- The formal proofs of the invariants (SymbiYosys on the formal build) are
+  not written. Several units use ``|->`` in their assertions, which the
+  formal flow cannot read, so the proofs will need their own checks.
+- Coverage (``make coverage``) is not set up.
+
+Targets not yet measured
+------------------------
+
+- Timing at 400 MHz, cell area and flops per snapshot are not yet reported
+  by ``make synth``.
+- ``make pnr`` does not exist.
+
+Weaknesses
+----------
+
+- ``event_o`` and the next value of ``decode_ready_o`` depend
+  combinationally on ``dispatch_ready_i``, so the top has a path from an
+  input to an output.
+- The model does not check the ``stall_*`` events or ``byp_mismatch``, and
+  does not check the free and row counts during a recovery, where the
+  specification leaves them open.
+- The snapshot id that the group renamed in the cycle of a recovery takes
+  cannot be seen at the ports, so only its ``snap_taken`` and
+  ``snap_unavailable`` events are checked.
+- The Verilator waiver for ``SYNCASYNCNET`` on ``rst_ni`` is needed because
+  ``disable iff`` counts as a synchronous use. It could hide a real
+  synchronous use of the reset.
+- The map table spends most of its area on the load enables of the twelve
+  snapshots, because ASAP7 has no enable flop. Gated snapshot clocks behind
+  a clock-gate wrapper would remove them, and are left for the area work.
