@@ -90,10 +90,12 @@ module rmr_free_list
   ptr_t                                     head_q;
   ptr_t                                     tail_q;
   ptr_t                                     committed_q;
-  span_t                                    free_q;
   ptr_t  [Cfg.Snapshots-1:0]                snap_head_q;
 
   // NETS
+  // The free count comes from the pointers. A register of its own put the
+  // walk's return count and the count update on one path that missed 400 MHz.
+  span_t                                    free_count;
   ptr_t  [      Offsets-1:0]                head_offset;
   logic                                     refill;
   logic  [            W-1:0][IndexBits-1:0] read_index;
@@ -115,8 +117,6 @@ module rmr_free_list
   logic  [      Entries-1:0]                slot_write;
   logic  [      Entries-1:0][ PregBits-1:0] slot_data;
 
-  span_t                                    free_after_release;
-  span_t                                    free_next;
 
   // HEAD OFFSETS
   // These serve the array reads, the popped head and the snapshot head, so
@@ -154,9 +154,9 @@ module rmr_free_list
   always_comb begin
     span_t near_free;
     span_t left;
-    near_free = (free_q < span_t'(W)) ? free_q : span_t'(W);
+    near_free = (free_count < span_t'(W)) ? free_count : span_t'(W);
     for (int unsigned p = 0; p <= W; p++) begin
-      left = free_q - span_t'(p);
+      left = free_count - span_t'(p);
       if (refill) begin
         count_after_pops[p] = CountBits'(near_free - span_t'(p));
       end else begin
@@ -258,19 +258,7 @@ module rmr_free_list
   end
 
   // FREE COUNT
-  assign free_after_release = free_q + span_t'(release_total);
-
-  always_comb begin
-    free_next = free_after_release;
-    for (int unsigned p = 1; p <= W; p++) begin
-      if (pop_count_i == CountBits'(p)) begin
-        free_next = free_after_release - span_t'(p);
-      end
-    end
-    if (head_jump) begin
-      free_next = ptr_dist(jump_head, tail_next);
-    end
-  end
+  assign free_count = ptr_dist(head_q, tail_q);
 
   // REGISTERS
   for (genvar e = 0; e < Entries; e++) begin : g_slot
@@ -299,13 +287,11 @@ module rmr_free_list
       head_q         <= '0;
       tail_q         <= TailInit;
       committed_q    <= '0;
-      free_q         <= span_t'(InitCount);
     end else begin
       window_count_q <= window_count_next;
       head_q         <= head_next;
       tail_q         <= tail_next;
       committed_q    <= ptr_add(committed_q, span_t'(commit_pops_i));
-      free_q         <= free_next;
     end
   end
 
@@ -321,7 +307,7 @@ module rmr_free_list
   // OUTPUTS
   assign window_o       = window_q;
   assign window_count_o = window_count_q;
-  assign free_count_o   = FreeCountBits'(free_q);
+  assign free_count_o   = FreeCountBits'(free_count);
 
   // ASSERTIONS
   if (Entries < Offsets || InitCount > Entries) begin : g_bad_size
@@ -361,9 +347,6 @@ module rmr_free_list
       head_q.index < IndexBits'(Entries) && tail_q.index < IndexBits'(Entries)
       && committed_q.index < IndexBits'(Entries));
 
-  free_count_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_q == ptr_dist(head_q, tail_q));
-
   no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) occupied <= span_t'(Entries));
 
@@ -372,7 +355,7 @@ module rmr_free_list
 
   window_within_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      window_count_q <= CountBits'(W) && span_t'(window_count_q) <= free_q);
+      window_count_q <= CountBits'(W) && span_t'(window_count_q) <= free_count);
 
   for (genvar k = 0; k < W; k++) begin : g_window_check
     window_matches_list :
