@@ -4,6 +4,13 @@ SYN := gatesyn
 # Design read for latches, loops, undriven and multiply driven nets: top, Build value, file list
 SYN_ELAB = $(SYN) lint --rules chip --no-latches --top $(1) -GBuild=$(2) -f $(3)
 
+# Netlist, reports and figures of one build: top, Build value, file list, output folder.
+# Libraries, cells barred from use, constraints, path groups and reset come from the Makefile.
+SYN_SCRIPT := tools/synth.tcl
+SYN_RUN = $(SYN) $(SYN_SCRIPT) top $(1) params Build=$(2) files $(3) out $(4) \
+  libs "$(SYN_LIBS)" dont_use "$(SYN_DONT_USE)" sdc $(SYN_SDC) groups $(SYN_GROUPS) \
+  reset $(SYN_RESET) threads $(NPROC)
+
 # SIMULATION
 SIM := poppy
 
