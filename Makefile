@@ -50,13 +50,14 @@ STARTUP       := $(CASES)/crt0.S $(CASES)/link.ld dv/scripts/check_insns.py
 RUNNER = $(PYTHON) dv/scripts/run_tests.py --out $(OUT) --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
   --unit-seeds "$(UNIT_SEEDS)" --unit-sim "$(SIM_UNIT)" $(if $(ONLY),--only "$(ONLY)")
 
-.PHONY: help lint elab programs test mutants mutants-ci check-tools clean
+.PHONY: help lint elab synth programs test mutants mutants-ci check-tools clean
 .DELETE_ON_ERROR:
 .SECONDARY:
 
 help:
 	@echo "make lint        Verilator -Wall and slang on every build"
 	@echo "make elab        synthesis reads every build: no latch, loop, undriven or multiply driven net"
+	@echo "make synth       full-size synthesis of the default and plain builds, report in $(OUT)/synth"
 	@echo "make programs    test programs and their Spike commit logs in $(OUT)/programs"
 	@echo "make test        unit, directed and harness tests (ONLY=<names> for a subset)"
 	@echo "make mutants     every mutant of dv/tests/mutants.rst against its test"
@@ -79,6 +80,28 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%: | tool-$(SYN)
 	@echo "== elab, build $*"
 	$(call SYN_ELAB,rmr_rat,$(BUILD_$*),$(RTL_LIST))
+
+# SYNTHESIS
+SYN_CORNER    := ASAP7 RVT cells at the slow corner (SS, 0.63 V, 100 C)
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBS      = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,SEQ_RVT_SS_nldm_220123.lib \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+# Barred as in the platform's own flow
+SYN_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_SDC       := syn/rmr_rat.sdc
+SYN_GROUPS    := syn/path_groups.tcl
+SYN_RESET     := rst_ni
+SYN_BUILDS    := default plain
+
+synth: $(foreach build,$(SYN_BUILDS),$(OUT)/synth/$(build)/figures.tsv)
+	$(PYTHON) syn/report.py --out $(OUT)/synth --base plain --corner "$(SYN_CORNER)" $(SYN_BUILDS)
+
+$(OUT)/synth/%/figures.tsv: $(wildcard rtl/*.sv rtl/*.f) $(SYN_SDC) $(SYN_GROUPS) $(SYN_SCRIPT) | tool-$(SYN)
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "error: no ASAP7 libraries in '$(ASAP7_LIB_DIR)', set FLOW_HOME"; exit 1; }
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(call SYN_RUN,rmr_rat,$(BUILD_$*),$(RTL_LIST),$(@D)) > $(@D)/synth.log 2>&1 \
+	  || { tail -20 $(@D)/synth.log; echo "error: synthesis of build $* failed"; exit 1; }
 
 # SIMULATION MODELS
 # Build output goes to a log, whose end is shown on a failure

@@ -1,0 +1,315 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+from collections import Counter, defaultdict
+from pathlib import Path
+
+# Targets of the requirements
+AREA_RATIO_LIMIT = 1.2
+SNAPSHOT_FLOP_LIMIT = 700
+
+# Registers whose names begin so hold one equal slice per snapshot. The valid
+# register has one bit per snapshot and gives their number.
+SNAPSHOT_PREFIX = "snap_"
+SNAPSHOT_VALID = ("u_recovery", "snap_valid_q")
+
+# Estimates of the architecture (design review, DR-6) and the groups that measure them
+ESTIMATES = (
+    ("R2 assignment and select", ("r2", "r2_assign")),
+    ("R1 map read and forwarding", ("r1", "r1_map_read", "r1_forward")),
+    ("C2 commit update", ("c2",)),
+    ("Snapshot restore", ("recovery_restore",)),
+)
+
+INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+MODULE = re.compile(r"^\s*module\s+([\w$]+)")
+KEYWORDS = {"module", "input", "output", "inout", "wire", "assign", "reg"}
+
+
+class ReportError(Exception):
+    pass
+
+
+# FIGURES
+def read_figures(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    figures = {"unit": {}, "path": {}}
+    for number, line in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
+        fields = line.split("\t")
+        kind = fields[0]
+        try:
+            if kind == "unit":
+                figures["unit"][fields[1]] = (float(fields[2]), int(fields[3]))
+            elif kind == "path":
+                figures["path"][fields[1]] = {
+                    "slack": float(fields[2]),
+                    "levels": int(fields[3]),
+                    "start": fields[4],
+                    "end": fields[5],
+                    "title": fields[6],
+                }
+            elif kind == "estimate":
+                figures["estimate"] = (float(fields[1]), fields[2], fields[3])
+            elif kind == "hold":
+                figures["hold"] = (fields[1], fields[2])
+            elif kind in ("build", "period", "cells", "registers", "area_total", "seconds"):
+                figures[kind] = fields[1]
+            else:
+                raise ValueError(kind)
+        except (IndexError, ValueError) as error:
+            raise ReportError(f"{path}:{number}: unreadable line ({error})") from error
+    for kind in ("build", "period", "cells", "registers", "area_total", "seconds", "estimate", "hold"):
+        if kind not in figures:
+            raise ReportError(f"{path} has no {kind} figure")
+    if not figures["unit"] or not figures["path"]:
+        raise ReportError(f"{path} has no unit areas or no paths")
+    return figures
+
+
+# NETLIST
+def read_netlist(path, flop_cell):
+    """Flops by register name in each module, and the unit instances of the top."""
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    flops = defaultdict(Counter)
+    instances = defaultdict(list)
+    module = None
+    for line in path.open(encoding="utf-8"):
+        found = MODULE.match(line)
+        if found:
+            module = found.group(1)
+            continue
+        found = INSTANCE.match(line)
+        if not found or found.group(1) in KEYWORDS or module is None:
+            continue
+        cell, name = found.group(1), found.group(2).lstrip("\\")
+        if flop_cell.match(cell):
+            flops[module][re.split(r"[\[$]", name, maxsplit=1)[0]] += 1
+        else:
+            instances[module].append((cell, name))
+    return flops, instances
+
+
+def unit_flops(flops, instances, top):
+    """Flops by unit instance and register name, with nested modules counted in."""
+
+    def total(module, into):
+        for register, count in flops.get(module, {}).items():
+            into[register] += count
+        for cell, _ in instances.get(module, []):
+            if cell in flops or cell in instances:
+                total(cell, into)
+
+    units = {}
+    modules = {}
+    for cell, name in instances.get(top, []):
+        if cell in flops or cell in instances:
+            units[name] = Counter()
+            modules[name] = cell
+            total(cell, units[name])
+    units["top"] = Counter(flops.get(top, {}))
+    return units, modules
+
+
+def snapshot_flops(units):
+    unit, register = SNAPSHOT_VALID
+    snapshots = units.get(unit, {}).get(register, 0)
+    if snapshots == 0:
+        raise ReportError(f"no flop of {unit}/{register} in the netlist")
+    rows = []
+    for unit_name in sorted(units):
+        for register, count in sorted(units[unit_name].items()):
+            if register.startswith(SNAPSHOT_PREFIX):
+                rows.append((unit_name, register, count, count / snapshots))
+    return snapshots, rows
+
+
+# REPORT
+def format_table(header, rows):
+    widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
+    lines = []
+    for row in [header] + rows:
+        cells = []
+        for i, value in enumerate(row):
+            text = str(value)
+            cells.append(text.ljust(widths[i]) if i == 0 or not is_number(text) else text.rjust(widths[i]))
+        lines.append("  ".join(cells).rstrip())
+    lines.insert(1, "  ".join("-" * width for width in widths))
+    return lines
+
+
+def is_number(text):
+    try:
+        float(text)
+    except ValueError:
+        return False
+    return True
+
+
+def verdict(met):
+    return "met" if met else "MISSED"
+
+
+def build_report(top, corner, builds, base, data):
+    lines = []
+    first = data[builds[0]]["figures"]
+    lines.append(f"Synthesis of {top}, {corner}, clock period {float(first['period']):g} ps")
+    for build in builds:
+        figures = data[build]["figures"]
+        lines.append(
+            f"  {build} ({figures['build']}): {figures['cells']} cells, {figures['registers']} flops, "
+            f"{figures['seconds']} s"
+        )
+    lines.append("")
+
+    # AREA
+    lines.append("Cell area by unit (um2) and flops")
+    units = sorted(set().union(*(data[build]["figures"]["unit"] for build in builds)))
+    rows = []
+    for unit in units:
+        module = data[builds[0]]["modules"].get(unit, "")
+        row = [unit, module]
+        for build in builds:
+            area, flop_count = data[build]["figures"]["unit"].get(unit, (0.0, 0))
+            row += [f"{area:.1f}", flop_count]
+        rows.append(row)
+    total_row = ["total", ""]
+    for build in builds:
+        figures = data[build]["figures"]
+        total_row += [f"{float(figures['area_total']):.1f}", figures["registers"]]
+    rows.append(total_row)
+    header = ["unit", "module"]
+    for build in builds:
+        header += [f"{build} area", f"{build} flops"]
+    lines += format_table(header, rows)
+    lines.append("")
+
+    area = {build: float(data[build]["figures"]["area_total"]) for build in builds}
+    for build in builds:
+        if build == base:
+            continue
+        ratio = area[build] / area[base]
+        lines.append(
+            f"Area ratio {build} / {base}: {ratio:.3f} against at most {AREA_RATIO_LIMIT}: "
+            f"{verdict(ratio <= AREA_RATIO_LIMIT)}"
+        )
+        same_size = all(
+            data[build]["figures"][kind] == data[base]["figures"][kind] for kind in ("cells", "registers", "area_total")
+        )
+        if same_size:
+            lines.append(f"Note that {build} and {base} give netlists of the same size, so no feature adds area yet.")
+    lines.append("")
+
+    # SNAPSHOTS
+    for build in builds:
+        snapshots, rows = data[build]["snapshot"]
+        per_snapshot = sum(row[3] for row in rows)
+        lines.append(f"Flops of one snapshot, build {build} ({snapshots} snapshots)")
+        lines += format_table(
+            ["unit", "register", "flops", "per snapshot"],
+            [[unit, register, count, f"{share:g}"] for unit, register, count, share in rows],
+        )
+        lines.append(
+            f"One snapshot holds {per_snapshot:g} flops against at most {SNAPSHOT_FLOP_LIMIT}: "
+            f"{verdict(per_snapshot <= SNAPSHOT_FLOP_LIMIT)}"
+        )
+        lines.append("")
+    lines += [
+        "Flops are counted in the netlist as instances of flip-flop cells, by the register",
+        f"that names them. Each register whose name begins with {SNAPSHOT_PREFIX} holds one equal",
+        "slice per snapshot. Their flops are divided by the number of snapshots, which is",
+        f"the number of {'/'.join(SNAPSHOT_VALID)} flops. Bits that synthesis found constant",
+        "have no flop and are not counted.",
+        "",
+    ]
+
+    # TIMING
+    lines.append("Path groups")
+    for group, path in first["path"].items():
+        lines.append(f"  {group}: {path['title']}")
+    lines.append("")
+    for build in builds:
+        figures = data[build]["figures"]
+        lines.append(f"Worst setup path of each group, build {build} (slack in ps)")
+        rows = []
+        for group, path in figures["path"].items():
+            rows.append(
+                [group, f"{path['slack']:.1f}", path["levels"], verdict(path["slack"] >= 0), path["start"], path["end"]]
+            )
+        lines += format_table(["group", "slack", "levels", "verdict", "start", "end"], rows)
+        slack, start, end = figures["estimate"]
+        lines.append("Levels count the cells of a path after its launching flop, buffers included.")
+        lines.append("These slacks take the clock as ideal and wire loads by fan-out alone. By the")
+        lines.append(f"estimate of wires, clock tree and port buffers the worst path has {slack:.1f} ps,")
+        lines.append(f"from {start} to {end}.")
+        hold_slack, hold_note = figures["hold"]
+        lines.append(f"Hold is not timed: {hold_note}." if hold_slack == "none" else f"Worst hold slack: {hold_slack} ps.")
+        lines.append("")
+
+    # ESTIMATES
+    lines.append("Timing estimates of the architecture (DR-6), by the worst slack of their groups")
+    rows = []
+    for build in builds:
+        paths = data[build]["figures"]["path"]
+        for name, groups in ESTIMATES:
+            missing = [group for group in groups if group not in paths]
+            if missing:
+                raise ReportError(f"build {build} has no path group {', '.join(missing)}")
+            worst = min(groups, key=lambda group: paths[group]["slack"])
+            path = paths[worst]
+            rows.append([build, name, worst, f"{path['slack']:.1f}", path["levels"], verdict(path["slack"] >= 0)])
+    lines += format_table(["build", "estimate", "worst group", "slack", "levels", "verdict"], rows)
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Area, snapshot flops and path slacks of the synthesized builds")
+    parser.add_argument("--out", required=True, type=Path, help="folder with one subfolder per build")
+    parser.add_argument("--base", required=True, help="the build with both features out")
+    parser.add_argument("--top", default="rmr_rat")
+    parser.add_argument("--corner", default="slow corner", help="libraries and corner, for the title")
+    parser.add_argument("--flop-cells", default="^DFF", help="regular expression of flip-flop cell names")
+    parser.add_argument("builds", nargs="+")
+    args = parser.parse_args()
+
+    if args.base not in args.builds:
+        parser.error("the base build must be one of the builds")
+    flop_cell = re.compile(args.flop_cells)
+    data = {}
+    try:
+        for build in args.builds:
+            folder = args.out / build
+            figures = read_figures(folder / "figures.tsv")
+            flops, instances = read_netlist(folder / "netlist.v", flop_cell)
+            units, modules = unit_flops(flops, instances, args.top)
+            if len(units) < 2:
+                raise ReportError(f"build {build}: no unit instance in module {args.top}")
+            # The netlist count must agree with the flops that synthesis reports per unit.
+            for unit in set(units) | set(figures["unit"]):
+                counted = sum(units.get(unit, Counter()).values())
+                reported = figures["unit"].get(unit, (0.0, 0))[1]
+                if counted != reported:
+                    raise ReportError(
+                        f"build {build}: {unit} has {counted} flops in the netlist "
+                        f"and {reported} in the figures"
+                    )
+            data[build] = {
+                "figures": figures,
+                "modules": modules,
+                "snapshot": snapshot_flops(units),
+            }
+        lines = build_report(args.top, args.corner, args.builds, args.base, data)
+    except ReportError as error:
+        print(f"error: {error}", file=sys.stderr)
+        return 1
+
+    text = "\n".join(lines) + "\n"
+    (args.out / "report.txt").write_text(text, encoding="utf-8")
+    print(text, end="")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
