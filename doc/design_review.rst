@@ -68,7 +68,8 @@ this release names the test that the test plan holds for it.
      - timing
      - Six-register free-list windows in flops, R1 pointers resolved before
        R2, one operand select in R2.
-     - not yet measured; ``make synth`` is not built in this release
+     - ``make synth``: R2 assignment and select +749 ps, R1 map read and
+       forwarding +880 ps, worst path of the block +256 ps (row walk)
    * - DR-7
      - The R1 prediction path ran from the macro through a 252-way log read,
        about 24 levels beyond the macro.
@@ -89,7 +90,8 @@ this release names the test that the test plan holds for it.
      - area target
      - Fewer log bits per slot, history returned with commit, smallest
        macros, both builds reported part by part.
-     - not yet measured
+     - ``make synth`` reports both builds by unit; the ratio is not
+       meaningful until the features are built
    * - DR-10
      - Every predictor table saw a prediction read and a training read and
        write each cycle, so training never drained.

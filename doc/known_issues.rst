@@ -22,9 +22,13 @@ Features not built
 Targets not yet measured
 ------------------------
 
-- Timing at 400 MHz, cell area and flops per snapshot are not yet reported
-  by ``make synth``.
-- ``make pnr`` does not exist.
+- ``make pnr`` does not exist, so hold timing, routed timing at both
+  corners and equivalence of the netlist with the RTL are not checked.
+- The area ratio of the default build to the plain build is 1.000 in
+  ``make synth`` only because no feature is built.
+- The plain build comes to 17,081 µm² in ``make synth``, about 25% over the
+  architecture's estimate of 11,500 to 13,700 µm². The free lists (5,681)
+  and the rename log (3,543) are the largest parts over their estimates.
 
 Weaknesses
 ----------

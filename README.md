@@ -45,6 +45,13 @@ built yet. `doc/known_issues.rst` lists them with every other open point.
 | µops renamed a cycle on the ALU and branch stream | 6 | 6.000 (`throughput_plain`, `throughput_default`) | `make test` |
 | Decode ready after a checkpointed mispredict | at most 2 cycles | largest 2 | `make test` |
 | Decode ready after a walked mispredict, less the rows walked | at most 2 cycles | largest 2 | `make test` |
+| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | +256 ps (row walk) | `make synth` |
+| Cell area, plain build | baseline of the area target | 17,081 µm² | `make synth` |
+| Cell area, default build against the plain build | at most 1.2 | 1.000 (no feature built yet) | `make synth` |
+| Flops per snapshot | at most 700 | 545 | `make synth` |
+
+The synthesis slacks take an ideal clock and wire loads by fan-out. Hold is
+first timed in layout, which is not run yet.
 
 ## Use
 
@@ -59,6 +66,7 @@ Other targets:
 | `make elab` | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets |
 | `make programs` | the test programs and their Spike commit logs |
 | `make mutants` | the deliberate RTL faults of `dv/tests/mutants.rst` against their tests |
+| `make synth` | synthesis of the plain and default builds at 400 MHz, with area by unit, flops per snapshot and the worst path of each stage |
 
 The block needs Verilator, slang, Python 3, the Debian packages
 `gcc-riscv64-unknown-elf` and `device-tree-compiler`, and Spike. Spike comes
