@@ -153,7 +153,11 @@ Recovery
 The recovery unit keeps, for each snapshot, a valid bit, the branch
 position and a resolved bit, and an age matrix written at capture. A
 recovery point is (row, kept slots) and compares by age from the commit
-row.
+row. While a recovery is in progress, ages stay measured from the commit
+row of its first acceptance. Commit goes on during a walk but no row is
+reallocated, so every row in flight keeps its order, and a snapshot whose
+branch has committed meanwhile stays older than any new point and is never
+chosen for a restore.
 
 .. list-table::
    :header-rows: 1
@@ -173,7 +177,8 @@ row.
      - One row a cycle from the tail down. Each squashed slot gives its old
        mapping back to the map (the oldest slot of the row wins), its
        allocation back to its list's head, and the row is cut. The walk ends
-       with the point's own row.
+       with the point's own row, which is skipped when its length does not
+       exceed the kept slots, as it is for a branch that ends its group.
    * - Exception
      - Waits until C1 and C2 are empty, copies the architectural map and
        the committed heads, frees every snapshot and cuts the log at the

@@ -64,7 +64,8 @@ The package names five builds: ``RmrCfgDefault`` (both features),
 ``RmrCfgPlain`` (neither), ``RmrCfgMovElim``, ``RmrCfgMemByp`` and
 ``RmrCfgFormal`` (two wide, four architectural and twelve physical registers
 per class, four rows, two snapshots, a four-entry buffer). The formal build
-uses only the low two bits of every register field.
+uses only the low two bits of every architectural register field of an
+instruction. Widths written log2(n) below are rounded up.
 
 In this release the sharing buffer, move elimination and memory bypass are
 not built, so every build renames as the plain build does. The fields they
@@ -341,11 +342,17 @@ in slot order. For each µop in that order:
 3. Any other µop with a destination takes the next register of its class's
    free list and maps its destination to it.
 
-A group is renamed whole or not at all. It waits while either list holds
-fewer registers than the group takes, while no row is free, or while the
-dispatch register is full. A register released by a commit accepted in
-cycle t can be allocated by a group that completes renaming in cycle t + 4
-or later. The order of allocation does not depend on these waits.
+A group is renamed whole or not at all. A group accepted in cycle a is in
+R1 in cycle a + 1 and completes renaming in cycle a + 2 at the earliest. It
+waits in R2 while a row is not free, while the dispatch register is full and
+not emptied in that cycle, or while either list cannot cover the registers
+it takes. The registers that a group completing in cycle u can take are
+those on the list at the start of cycle u − 1, less those taken in u − 1,
+and at most W. A register released by a commit accepted in cycle t is on the
+list from t + 3, so it can be allocated from t + 4. The order of allocation
+does not depend on these waits. A group waiting in R2 holds the group behind
+it in R1, and a third group in the skid buffer, after which
+``decode_ready_o`` falls.
 
 The first group after reset takes row 0, and each later group the next row,
 wrapping from R − 1 to 0. A recovery sets the next row as stated under
@@ -537,8 +544,11 @@ had been renamed:
   the registers of squashed µops are handed out again in their earlier
   order;
 - the next group takes row r + 1 when k > 0, and row r when k = 0;
-- if every kept µop of row r has already been committed, row r is free, and
-  the commit position is (r + 1, 0) for k > 0, or (r, 0) for k = 0;
+- with k > 0, if row r is the commit row (after that cycle's commit) and
+  its commit slot is at least k, every kept µop of row r has been committed,
+  so row r is free and the commit position is (r + 1, 0);
+- with k = 0, row r leaves flight with every younger row, and if it was the
+  commit row the block is empty with the commit position at (r, 0);
 - every snapshot whose branch is squashed is free. A snapshot whose branch is
   the µop before the point stays, unless its branch has resolved.
 
@@ -570,14 +580,25 @@ t + 2 + n, where n is the number of rows walked. With a snapshot taken at the
 mispredicted branch itself, n = 0 and the first correct-path group can be
 accepted two cycles after the resolve.
 
-An exception waits until the commits accepted before it have reached the
-architectural map, then copies it. ``decode_ready_o`` is high again no later
-than t + 4.
+An exception copies the architectural map in the first cycle from t + 1 in
+which no commit is in C1 or C2 (``status_o.commit_busy`` low), and
+``decode_ready_o`` is high again in the next cycle. That is t + 2 with no
+commit in flight, and t + 4 after a commit accepted in cycle t.
 
 A point older than the recovery in progress retargets it. The new point is
 restored in the cycle after its acceptance, from a snapshot between it and
 the rows already undone if there is one, and the walk goes on from the
-youngest row not yet undone. No row is undone twice.
+youngest row not yet undone. No slot is undone twice, and a row that the
+first walk left partly undone is walked again for its remaining squashed
+slots. If the retarget is accepted in cycle t2, ``decode_ready_o`` is high
+again at t2 + 2 + n2, where n2 counts the rows that still hold squashed µops
+not yet undone after the restore. During a recovery, ages are measured from
+the commit row at the first acceptance, because commit moves on during a
+walk while no row is reallocated.
+
+The recovery latency is measured at the decode port: from the cycle in which
+the mispredict is accepted to the first cycle in which ``decode_ready_o`` is
+high again.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
