@@ -4,7 +4,10 @@ Design review
 The plan was reviewed before any design work by reviewers who had no part in
 it and were given only the requirements and the plan. They worked concrete
 cases through it and reported faults that they could show. A second review
-of the plan added five cases (SR rows). The table keeps each finding with its
+of the plan added five cases (SR rows). The plan as built, which changed the
+recovery points, the row lengths and the free-list window, was reviewed
+again in the same way from the interface specification and the architecture
+note alone (PR rows). The table keeps each finding with its
 fix and the test or run that covers it. A finding whose part is not built in
 this release names the test that the test plan holds for it.
 
@@ -148,3 +151,36 @@ this release names the test that the test plan holds for it.
      - Clear every hint when trim, restore or walk lowers a saturated
        ``referenced`` counter (rule in the interface specification).
      - not built; test plan ``share_hint_cleared_after_trim``
+   * - PR-1
+     - A correct resolve during a walk keeps its snapshot until the recovery
+       ends, the branch commits, and a retarget then measures ages from the
+       new commit row, so the stale snapshot looks young and is restored.
+     - data corruption
+     - Held by the design: during a recovery, ages stay measured from the
+       commit row of the first acceptance, so a committed branch stays
+       older than any new point. The architecture note now says so.
+     - recovery unit testbench (random retargets with commits during
+       walks); no directed test of this exact sequence yet
+   * - PR-2
+     - In refill mode the window read at head + i, so after a pop of p it
+       held at most six less p registers while the list held more, and a
+       group that the list could cover stalled a cycle.
+     - throughput
+     - Read at head + window count + i in every cycle. The interface
+       specification states which registers a group can take.
+     - free-list unit testbench
+   * - PR-3
+     - The interface freed row r on a cut whenever its kept µops had
+       committed, which is true of k = 0 at any row, so rows between the
+       commit row and r would be skipped.
+     - specification fault
+     - The rule names the commit row and the commit slot, as the log
+       already does.
+     - directed tests ``dr1_mismatch_cut_row`` and
+       ``review_mismatch_all_rows``
+   * - PR-4
+     - The architecture note walked the point's own row even when it held
+       no squashed µop, while the interface did not count it.
+     - documents disagree
+     - The note now skips that row, as the design does.
+     - directed test ``recovery_last_slot``
