@@ -1,0 +1,243 @@
+#include "rmr_checker.h"
+
+#include <sstream>
+
+#include "rmr_register_file.h"
+#include "rmr_report.h"
+
+namespace rmr {
+
+namespace {
+
+std::string hex(uint64_t value) {
+  std::ostringstream text;
+  text << "0x" << std::hex << value;
+  return text.str();
+}
+
+std::string reg_name(bool fp, unsigned number) { return (fp ? "f" : "x") + std::to_string(number); }
+
+std::string preg_name(bool fp, unsigned number) { return (fp ? "fp p" : "int p") + std::to_string(number); }
+
+}  // namespace
+
+void Checker::reset() {
+  const Config& c = options_.config;
+  const unsigned arch[2] = {c.int_arch, c.fp_arch};
+  const unsigned phys[2] = {c.int_phys, c.fp_phys};
+  for (unsigned fp = 0; fp < 2; ++fp) {
+    committed_map_[fp].assign(arch[fp], 0);
+    writers_[fp].assign(arch[fp], {});
+    in_flight_[fp].assign(phys[fp], 0);
+    committed_count_[fp].assign(phys[fp], 0);
+    for (unsigned a = 0; a < arch[fp]; ++a) {
+      committed_map_[fp][a] = fp ? a : 0;
+      ++committed_count_[fp][committed_map_[fp][a]];
+    }
+  }
+}
+
+std::string Checker::where(const Uop& uop) const {
+  std::ostringstream text;
+  text << "row " << uop.row << " slot " << uop.slot << " pc " << hex(uop.pc) << " " << Executor::describe(uop.insn)
+       << (uop.path_index >= 0 ? " (path index " + std::to_string(uop.path_index) + ")" : " (wrong path)");
+  return text.str();
+}
+
+unsigned Checker::mapping(bool fp, unsigned arch) const {
+  const auto& writers = writers_[fp][arch];
+  return writers.empty() ? committed_map_[fp][arch] : writers.back().preg;
+}
+
+unsigned Checker::live(bool fp) const {
+  unsigned count = 0;
+  for (unsigned p = fp ? 0 : 1; p < in_flight_[fp].size(); ++p) {
+    if (in_flight_[fp][p] != 0 || committed_count_[fp][p] != 0) ++count;
+  }
+  return count;
+}
+
+bool Checker::check_operand(const Uop& uop, const char* name, const Operand& operand, bool valid, bool fp,
+                            unsigned arch, bool source, uint64_t cycle) {
+  const std::string prefix = where(uop) + ": " + name;
+  if (operand.valid != valid) {
+    report_.fail(cycle, prefix + (valid ? " missing" : " present though the instruction has none"));
+    return false;
+  }
+  if (!valid) {
+    if (operand.fp || operand.preg != 0) {
+      report_.fail(cycle, prefix + " is not valid but its fields are not zero");
+      return false;
+    }
+    return true;
+  }
+  if (operand.fp != fp) {
+    report_.fail(cycle, prefix + " has the wrong register class");
+    return false;
+  }
+  if (!registers_.valid(fp, operand.preg)) {
+    report_.fail(cycle, prefix + " names " + preg_name(fp, operand.preg) + ", beyond the register file");
+    return false;
+  }
+  if (source) {
+    const unsigned expected = mapping(fp, arch);
+    if (operand.preg != expected) {
+      report_.fail(cycle, prefix + " (" + reg_name(fp, arch) + ") reads " + preg_name(fp, operand.preg) +
+                              ", but the youngest older mapping is " + preg_name(fp, expected));
+      return false;
+    }
+  }
+  return true;
+}
+
+void Checker::dispatched(Uop& uop, uint64_t cycle) {
+  const Decoded& d = uop.decoded;
+  const DispatchSlot& r = uop.rename;
+  const Config& c = options_.config;
+
+  // FEATURES
+  if (r.move_elim || r.byp_load) {
+    const bool built = r.move_elim ? c.movelim : c.membyp;
+    report_.fail(cycle, where(uop) + (built ? ": eliminated moves and bypassed loads are not modelled by the harness"
+                                            : ": move_elim or byp_load set on a build without the feature"));
+    return;
+  }
+  for (unsigned s = 0; s < 3; ++s) {
+    if (d.src_valid[s] && d.src[s] >= (d.src_fp[s] ? c.fp_arch : c.int_arch)) {
+      report_.fail(cycle, where(uop) + ": source register beyond the build's architectural registers");
+      return;
+    }
+  }
+  if (d.rd_valid && d.rd >= (d.rd_fp ? c.fp_arch : c.int_arch)) {
+    report_.fail(cycle, where(uop) + ": destination beyond the build's architectural registers");
+    return;
+  }
+
+  // SOURCES
+  static const char* const kName[3] = {"rs1", "rs2", "rs3"};
+  const Operand* source[3] = {&r.rs1, &r.rs2, &r.rs3};
+  for (unsigned s = 0; s < 3; ++s) {
+    if (!check_operand(uop, kName[s], *source[s], d.src_valid[s], d.src_fp[s], d.src[s], true, cycle)) return;
+  }
+
+  // DESTINATION
+  if (!check_operand(uop, "rd", r.rd, d.rd_valid, d.rd_fp, d.rd, false, cycle)) return;
+  uop.allocates = false;
+  if (r.zero_idiom) {
+    if (!r.rd.valid || r.rd.fp || r.rd.preg != 0) {
+      report_.fail(cycle, where(uop) + ": zero idiom whose destination is not int p0");
+      return;
+    }
+  } else if (r.rd.valid) {
+    const unsigned p = r.rd.preg;
+    if (!r.rd.fp && p == 0) {
+      report_.fail(cycle, where(uop) + ": int p0 allocated to a µop that is no zero idiom");
+      return;
+    }
+    if (committed_count_[r.rd.fp][p] != 0 || in_flight_[r.rd.fp][p] != 0) {
+      report_.fail(cycle, where(uop) + ": allocates " + preg_name(r.rd.fp, p) + " while " +
+                              (committed_count_[r.rd.fp][p] != 0 ? "a committed" : "an in-flight") +
+                              " mapping names it");
+      return;
+    }
+    ++in_flight_[r.rd.fp][p];
+    uop.allocates = true;
+  }
+  if (d.rd_valid) writers_[d.rd_fp][d.rd].push_back({uop.seq, r.rd.preg, uop.allocates});
+}
+
+void Checker::committed(const Uop& uop, uint64_t cycle) {
+  const Decoded& d = uop.decoded;
+  if (uop.path_index < 0) {
+    report_.fail(cycle, where(uop) + ": a wrong-path µop was committed");
+    return;
+  }
+
+  // VALUE
+  const PathEntry& entry = path_[uop.path_index];
+  if (entry.writes) {
+    if (!d.rd_valid || d.rd_fp != entry.write_fp || d.rd != entry.write_reg) {
+      report_.fail(cycle, where(uop) + ": the reference writes " + reg_name(entry.write_fp, entry.write_reg) +
+                              ", which the instruction does not name");
+      return;
+    }
+    const uint64_t value = registers_.read(uop.rename.rd.fp, uop.rename.rd.preg);
+    if (value != entry.write_value) {
+      report_.fail(cycle, where(uop) + ": " + reg_name(d.rd_fp, d.rd) + " in " +
+                              preg_name(uop.rename.rd.fp, uop.rename.rd.preg) + " is " + hex(value) +
+                              ", reference " + hex(entry.write_value));
+      return;
+    }
+    ++writes_checked_;
+  } else if (d.rd_valid) {
+    report_.fail(cycle, where(uop) + ": the reference records no register write");
+    return;
+  }
+
+  // ARCHITECTURAL MAP
+  if (!d.rd_valid) return;
+  auto& writers = writers_[d.rd_fp][d.rd];
+  if (writers.empty() || writers.front().seq != uop.seq) {
+    report_.fail(cycle, where(uop) + ": committed out of order with the harness's writers");
+    return;
+  }
+  const Writer writer = writers.front();
+  writers.pop_front();
+  unsigned& mapped = committed_map_[d.rd_fp][d.rd];
+  --committed_count_[d.rd_fp][mapped];
+  mapped = writer.preg;
+  ++committed_count_[d.rd_fp][mapped];
+  if (writer.allocates) --in_flight_[d.rd_fp][mapped];
+  if ((d.rd_fp || mapped != 0) && committed_count_[d.rd_fp][mapped] > 1) {
+    report_.fail(cycle, where(uop) + ": " + preg_name(d.rd_fp, mapped) +
+                            " is named twice by the committed mappings");
+  }
+}
+
+void Checker::squashed(const Uop& uop) {
+  if (!uop.dispatched || !uop.decoded.rd_valid) return;
+  auto& writers = writers_[uop.decoded.rd_fp][uop.decoded.rd];
+  if (writers.empty() || writers.back().seq != uop.seq) return;
+  if (writers.back().allocates) --in_flight_[uop.decoded.rd_fp][writers.back().preg];
+  writers.pop_back();
+}
+
+void Checker::check_status(const Status& status, unsigned rows_in_rob, bool quiescent, uint64_t cycle) {
+  const Config& c = options_.config;
+  const unsigned int_known = c.int_phys - 1 - live(false);
+  const unsigned fp_known = c.fp_phys - live(true);
+  std::ostringstream text;
+  if (status.int_free > int_known || (quiescent && status.int_free != int_known)) {
+    text << "status int_free " << status.int_free << ", but " << int_known
+         << " integer registers are free by the harness's mappings";
+  } else if (status.fp_free > fp_known || (quiescent && status.fp_free != fp_known)) {
+    text << "status fp_free " << status.fp_free << ", but " << fp_known
+         << " FP registers are free by the harness's mappings";
+  } else if (status.rows_used > c.rob_rows || status.rows_used < rows_in_rob ||
+             (quiescent && status.rows_used != rows_in_rob)) {
+    text << "status rows_used " << status.rows_used << ", but the ROB holds " << rows_in_rob << " rows";
+  } else {
+    return;
+  }
+  if (quiescent) text << " (quiescent)";
+  report_.fail(cycle, text.str());
+}
+
+void Checker::check_drained(const Status& status, uint64_t cycle) {
+  const Config& c = options_.config;
+  const unsigned int_full = c.int_phys - 1 - (c.int_arch - 1);
+  const unsigned fp_full = c.fp_phys - c.fp_arch;
+  std::ostringstream text;
+  if (status.int_free != int_full || status.fp_free != fp_full || status.rows_used != 0) {
+    text << "after the drain int_free " << status.int_free << " fp_free " << status.fp_free << " rows_used "
+         << status.rows_used << ", expected " << int_full << " " << fp_full << " 0";
+  } else if (live(false) != c.int_arch - 1 || live(true) != c.fp_arch) {
+    text << "after the drain the committed mappings name " << live(false) << " integer and " << live(true)
+         << " FP registers";
+  } else {
+    return;
+  }
+  report_.fail(cycle, text.str());
+}
+
+}  // namespace rmr

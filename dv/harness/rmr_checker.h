@@ -1,0 +1,66 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "rmr_options.h"
+#include "rmr_path.h"
+#include "rmr_uop.h"
+
+namespace rmr {
+
+class RegisterFile;
+class Report;
+
+// Checks that need no timing: every renamed operand against the mappings
+// the harness tracks, the allocation rule, committed values against the
+// reference, and the free-list counts at the ports.
+class Checker {
+ public:
+  Checker(const Options& options, const Path& path, RegisterFile& registers, Report& report)
+      : options_(options), path_(path), registers_(registers), report_(report) {}
+
+  void reset();
+
+  // Called in slot order for every dispatched µop.
+  void dispatched(Uop& uop, uint64_t cycle);
+  void committed(const Uop& uop, uint64_t cycle);
+  void squashed(const Uop& uop);
+
+  // Registers the harness knows to be in use (committed or in-flight mappings).
+  unsigned live(bool fp) const;
+
+  // Bounds that hold in every cycle, and equalities when nothing is in motion.
+  void check_status(const Status& status, unsigned rows_in_rob, bool quiescent, uint64_t cycle);
+  void check_drained(const Status& status, uint64_t cycle);
+
+  uint64_t writes_checked() const { return writes_checked_; }
+
+ private:
+  struct Writer {
+    uint64_t seq;
+    unsigned preg;
+    bool allocates;
+  };
+
+  bool check_operand(const Uop& uop, const char* name, const Operand& operand, bool valid, bool fp,
+                     unsigned arch, bool source, uint64_t cycle);
+  unsigned mapping(bool fp, unsigned arch) const;
+  std::string where(const Uop& uop) const;
+
+  const Options& options_;
+  const Path& path_;
+  RegisterFile& registers_;
+  Report& report_;
+
+  std::vector<unsigned> committed_map_[2];            // per class, architectural to physical
+  std::vector<std::deque<Writer>> writers_[2];        // in-flight writers per architectural register
+  std::vector<unsigned> in_flight_[2];                // in-flight allocations per physical register
+  std::vector<unsigned> committed_count_[2];          // committed mappings per physical register
+  uint64_t writes_checked_ = 0;
+};
+
+}  // namespace rmr

@@ -1,0 +1,320 @@
+#include "rmr_harness.h"
+
+#include <iostream>
+
+#include "rmr_insn_generator.h"
+#include "rmr_random_program.h"
+#include "rmr_spike_log.h"
+
+namespace rmr {
+
+namespace {
+
+// Cycles allowed after the last commit for the block to settle.
+constexpr uint64_t kSettleCycles = 200;
+
+bool any_event(const Events& e) {
+  return e.renamed || e.move_eligible || e.move_eliminated || e.zero_idiom || e.predecline_saturated ||
+         e.predecline_full || e.decline_saturated || e.decline_full || e.trim || e.byp_predicted || e.byp_made ||
+         e.byp_declined || e.byp_mismatch || e.snap_taken || e.snap_unavailable || e.walk_cycle ||
+         e.stall_int_regs || e.stall_fp_regs || e.stall_row || e.stall_dispatch || e.stall_recovery ||
+         e.train_dropped;
+}
+
+}  // namespace
+
+Harness::Harness(const Options& options, VerilatedContext* context)
+    : options_(options),
+      random_(options.seed),
+      lsu_(memory_),
+      checker_(options, path_, registers_, report_),
+      scheduler_(options, uops_, registers_, lsu_, path_, random_, report_),
+      front_end_(options, uops_, path_, random_, report_),
+      rob_(options, uops_, checker_, scheduler_, lsu_, random_, report_),
+      dut_(context, options.config),
+      tlm_(options.config) {}
+
+// SET-UP
+bool Harness::prepare(std::string* error) {
+  if (options_.mode == Options::Mode::Random) {
+    Random program_random(options_.seed * 0x9e3779b97f4a7c15ull + 1);
+    path_ = RandomProgram::generate(program_random, options_.random_length, options_.config.int_arch,
+                                    options_.config.fp_arch);
+  } else {
+    if (!elf_.read(options_.elf, error)) return false;
+    have_elf_ = true;
+    uint64_t tohost = 0;
+    if (!elf_.symbol("tohost", &tohost)) {
+      *error = options_.elf + " has no tohost symbol";
+      return false;
+    }
+    if (!SpikeLog::read(options_.log, elf_.entry(), tohost, &path_, error)) return false;
+  }
+  append_drain();
+  return true;
+}
+
+// Redefines every architectural register with an instruction that is neither
+// a move nor a zero idiom, so each one ends up in a register of its own.
+void Harness::append_drain() {
+  uint64_t pc = path_.empty() ? 0x80000000ull : path_.back().pc + 4;
+  for (unsigned reg = 1; reg < options_.config.int_arch; ++reg, pc += 4) {
+    PathEntry entry;
+    entry.pc = pc;
+    entry.insn = InsnGenerator::i_type(1, 0, 0, reg, 0x13);  // addi xN, x0, 1
+    entry.writes = true;
+    entry.write_reg = reg;
+    entry.write_value = 1;
+    path_.push_back(entry);
+  }
+  for (unsigned reg = 0; reg < options_.config.fp_arch; ++reg, pc += 4) {
+    PathEntry entry;
+    entry.pc = pc;
+    entry.insn = InsnGenerator::r_type(0x69, 2, 0, 0, reg, 0x53);  // fcvt.d.l fN, x0
+    entry.writes = true;
+    entry.write_fp = true;
+    entry.write_reg = reg;
+    entry.write_value = 0;
+    path_.push_back(entry);
+  }
+}
+
+void Harness::reset_models() {
+  uops_.clear();
+  memory_.clear();
+  if (have_elf_) elf_.load_into(memory_);
+  registers_.reset(options_.config, random_);
+  lsu_.reset();
+  checker_.reset();
+  scheduler_.reset();
+  front_end_.reset();
+  rob_.reset();
+  stats_.cancel_recovery();
+  draining_ = false;
+  recovering_ = false;
+}
+
+// CHECKS
+bool Harness::quiescent(const Cycle& cycle) const {
+  const uint64_t c = cycle.cycle;
+  return !cycle.in_reset && c > release_cycle_ + 1 && c > last_commit_cycle_ + 2 && c > last_recovery_cycle_ + 1 &&
+         !cycle.status.recovering && !cycle.status.commit_busy && !cycle.dispatch_valid &&
+         !front_end_.has_pending();
+}
+
+void Harness::check_levels(const Cycle& cycle) {
+  const Readies levels = dut_.readies();
+  const uint64_t c = cycle.cycle;
+  if (cycle.in_reset) {
+    // Reset is low from time zero, so the simulator sees no falling edge and
+    // the flops take their reset values at the first rising edge.
+    if (c == 1) return;
+    if (levels.decode || levels.dispatch_valid || levels.commit || levels.flush || levels.resolve[0] ||
+        levels.resolve[1]) {
+      report_.fail(c, "a ready or valid output is high in reset");
+    } else if (any_event(cycle.events)) {
+      report_.fail(c, "an event is raised in reset");
+    }
+    return;
+  }
+  if (c == release_cycle_ + 1 && !levels.decode) {
+    report_.fail(c, "decode_ready_o is low in the first cycle after reset");
+  }
+  if (c > release_cycle_ && (!levels.commit || !levels.flush || !levels.resolve[0] || !levels.resolve[1])) {
+    report_.fail(c, "commit, resolve or flush ready is low outside reset");
+  }
+  if (levels.dispatch_valid && !front_end_.has_pending()) {
+    report_.fail(c, "dispatch_valid_o is high with no group accepted at decode");
+  }
+  if (c > release_cycle_) checker_.check_status(cycle.status, rob_.rows(), quiescent(cycle), c);
+}
+
+// Requests of every kind while reset is low, none of which may be taken.
+void Harness::drive_reset_noise(DutInputs* inputs) {
+  const Config& c = options_.config;
+  inputs->dispatch_ready = random_.chance(0.5);
+  inputs->commit_valid = random_.chance(0.5);
+  inputs->commit.count = static_cast<unsigned>(random_.range(1, c.width));
+  for (unsigned lane = 0; lane < 2; ++lane) {
+    inputs->resolve_valid[lane] = random_.chance(0.5);
+    inputs->resolve[lane].row = static_cast<unsigned>(random_.below(c.rob_rows));
+    inputs->resolve[lane].slot = static_cast<unsigned>(random_.below(c.width));
+    inputs->resolve[lane].mispredict = random_.chance(0.5);
+  }
+  inputs->flush_valid = random_.chance(0.5);
+  inputs->flush.kind = random_.chance(0.5) ? FlushKind::Exception : FlushKind::Mismatch;
+  inputs->flush.row = static_cast<unsigned>(random_.below(c.rob_rows));
+  inputs->flush.slot = static_cast<unsigned>(random_.below(c.width));
+}
+
+// ONE CLOCK CYCLE
+void Harness::step() {
+  ++cycle_;
+  DutInputs inputs;
+
+  // RESET
+  if (reset_remaining_ == 0 && resets_done_ < options_.resets && cycle_ >= next_reset_cycle_ && !draining_) {
+    reset_remaining_ = static_cast<unsigned>(random_.range(1, 4));
+    ++resets_done_;
+    stats_.count("resets");
+    reset_models();
+  }
+  const bool in_reset = reset_remaining_ > 0;
+  inputs.rst_n = !in_reset;
+
+  // REQUESTS
+  front_end_.drive(cycle_, &inputs);
+  if (in_reset) {
+    drive_reset_noise(&inputs);
+  } else {
+    rob_.drive(cycle_, recovering_, &inputs);
+  }
+  dut_.drive(inputs);
+
+  Cycle cycle;
+  cycle.cycle = cycle_;
+  dut_.sample(inputs, &cycle);
+  check_levels(cycle);
+  if (options_.trace) trace(cycle);
+
+  // REFERENCE MODEL
+  // The first cycle comes before any edge, so the block's state is not yet
+  // defined and the model is only told of the reset.
+  if (in_reset) tlm_.reset();
+  if (cycle_ > 1) tlm_.step(cycle);
+  if (tlm_.failed()) report_.fail(cycle_, "reference model: " + tlm_.error());
+  if (dut_.design_error()) report_.fail(cycle_, "an assertion or $error fired in the design");
+
+  dut_.rising_edge();
+  if (dut_.design_error()) report_.fail(cycle_, "an assertion or $error fired in the design");
+  recovering_ = dut_.recovering();
+
+  if (in_reset) {
+    if (--reset_remaining_ == 0) {
+      release_cycle_ = cycle_ + 1;
+      last_commit_cycle_ = cycle_;
+      next_reset_cycle_ = cycle_ + random_.range(options_.reset_gap_min, options_.reset_gap_max);
+    }
+    return;
+  }
+  if (!cycle.in_reset) stats_.cycle(cycle, options_.mode == Options::Mode::Throughput);
+  update(cycle);
+
+  // END OF THE PATH
+  if (!draining_ && rob_.committed_path() == static_cast<int64_t>(path_.size()) && rob_.empty() &&
+      front_end_.finished()) {
+    draining_ = true;
+    drain_start_ = cycle_;
+  }
+}
+
+void Harness::update(const Cycle& cycle) {
+  const uint64_t c = cycle.cycle;
+  if (draining_ && quiescent(cycle)) {
+    checker_.check_drained(cycle.status, c);
+    done_ = true;
+    return;
+  }
+
+  if (cycle.decode_fire) {
+    front_end_.accepted();
+    stats_.count("groups_accepted");
+    stats_.decode_fire(c);
+  }
+  if (cycle.dispatch_fire) {
+    const std::vector<uint64_t> group = front_end_.take_dispatched();
+    rob_.dispatch(group, cycle.dispatch, c);
+    stats_.count("groups_dispatched");
+    stats_.count("uops_dispatched", group.size());
+  }
+
+  // RESOLVE, COMMIT, RECOVERY
+  const std::optional<Recovery> recovery = rob_.resolve_and_flush(cycle);
+  if (cycle.commit_fire) {
+    rob_.commit(c);
+    last_commit_cycle_ = c;
+    stats_.count("uops_committed", cycle.commit.count);
+  }
+  if (recovery) {
+    stats_.recovery_accepted(c, *recovery, cycle.status.recovering);
+    rob_.squash(recovery->first_squashed, c);
+    front_end_.redirect(recovery->redirect);
+    last_recovery_cycle_ = c;
+  }
+
+  scheduler_.tick(c);
+}
+
+void Harness::trace(const Cycle& cycle) const {
+  std::cout << "cycle " << cycle.cycle << (cycle.in_reset ? " reset" : "");
+  if (cycle.decode_fire) {
+    unsigned count = 0;
+    while (count < kMaxWidth && cycle.decode.slot[count].valid) ++count;
+    std::cout << " decode " << count;
+  }
+  if (cycle.dispatch_fire) std::cout << " dispatch row " << cycle.dispatch.row;
+  if (cycle.commit_fire) std::cout << " commit " << cycle.commit.count;
+  for (unsigned lane = 0; lane < 2; ++lane) {
+    if (!cycle.resolve_fire[lane]) continue;
+    const Resolve& r = cycle.resolve[lane];
+    std::cout << " resolve" << lane << " " << r.row << "." << r.slot << (r.mispredict ? " mispredict" : "");
+  }
+  if (cycle.flush_fire) {
+    std::cout << " flush " << (cycle.flush.kind == FlushKind::Exception ? "exception " : "mismatch ")
+              << cycle.flush.row << "." << cycle.flush.slot;
+  }
+  std::cout << " | ready " << cycle.decode_ready << " free " << cycle.status.int_free << "/" << cycle.status.fp_free
+            << " rows " << cycle.status.rows_used << (cycle.status.recovering ? " recovering" : "")
+            << (cycle.status.commit_busy ? " commit_busy" : "") << (cycle.events.walk_cycle ? " walk" : "") << "\n";
+}
+
+// RUN
+int Harness::run() {
+  std::string error;
+  if (!prepare(&error)) {
+    std::cout << "RESULT FAIL " << error << std::endl;
+    return 1;
+  }
+  std::cout << "harness build " << options_.build << " seed " << options_.seed << " path " << path_.size()
+            << " instructions" << std::endl;
+
+  reset_remaining_ = 3;
+  reset_models();
+  while (!done_ && !report_.failed()) {
+    if (cycle_ >= options_.max_cycles) {
+      report_.fail(cycle_, "time-out after " + std::to_string(options_.max_cycles) + " cycles");
+      break;
+    }
+    step();
+    if (!draining_ && !reset_remaining_ && cycle_ > last_commit_cycle_ + options_.watchdog) {
+      report_.fail(cycle_, "hang: no commit for " + std::to_string(options_.watchdog) + " cycles");
+    }
+    if (draining_ && !done_ && cycle_ > drain_start_ + kSettleCycles) {
+      report_.fail(cycle_, "the block did not settle after the last commit");
+    }
+  }
+
+  stats_.count("cycles", cycle_);
+  stats_.count("writes_checked", checker_.writes_checked());
+  stats_.count("noise_resolves", rob_.noise_sent());
+  stats_.count("flushes_full_rob", rob_.flushes_full());
+  stats_.count("head_flushes_full_rob", rob_.head_flushes_full());
+  stats_.count("tlm_groups_checked", tlm_.groups_checked());
+  stats_.print(std::cout);
+
+  if (!report_.failed() && tlm_.groups_checked() == 0) {
+    report_.fail(cycle_, "the reference model checked no group");
+  }
+  if (!report_.failed()) {
+    const std::string missed = stats_.missed_targets(options_);
+    if (!missed.empty()) report_.fail(cycle_, "target missed: " + missed);
+  }
+  if (report_.failed()) {
+    std::cout << "RESULT FAIL " << report_.message() << std::endl;
+    return 1;
+  }
+  std::cout << "RESULT PASS" << std::endl;
+  return 0;
+}
+
+}  // namespace rmr

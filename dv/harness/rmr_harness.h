@@ -1,0 +1,78 @@
+#pragma once
+
+#include <cstdint>
+#include <memory>
+#include <string>
+
+#include "rmr_checker.h"
+#include "rmr_dut.h"
+#include "rmr_elf.h"
+#include "rmr_front_end.h"
+#include "rmr_lsu.h"
+#include "rmr_memory.h"
+#include "rmr_options.h"
+#include "rmr_path.h"
+#include "rmr_random.h"
+#include "rmr_register_file.h"
+#include "rmr_report.h"
+#include "rmr_rob.h"
+#include "rmr_scheduler.h"
+#include "rmr_stats.h"
+#include "rmr_tlm.h"
+#include "rmr_uop.h"
+
+class VerilatedContext;
+
+namespace rmr {
+
+// Runs the block among the neighbour models, one clock at a time.
+class Harness {
+ public:
+  Harness(const Options& options, VerilatedContext* context);
+
+  // Prints the figures and the result line and returns the exit code.
+  int run();
+
+ private:
+  bool prepare(std::string* error);
+  void append_drain();
+  void reset_models();
+  void drive_reset_noise(DutInputs* inputs);
+  void step();
+  void check_levels(const Cycle& cycle);
+  void update(const Cycle& cycle);
+  bool quiescent(const Cycle& cycle) const;
+  void trace(const Cycle& cycle) const;
+
+  const Options& options_;
+  Random random_;
+  Report report_;
+  Path path_;
+  ElfImage elf_;
+  bool have_elf_ = false;
+  Memory memory_;
+  RegisterFile registers_;
+  UopTable uops_;
+  LoadStoreUnit lsu_;
+  Checker checker_;
+  Scheduler scheduler_;
+  FrontEnd front_end_;
+  Rob rob_;
+  Stats stats_;
+  Dut dut_;
+  Tlm tlm_;
+
+  uint64_t cycle_ = 0;
+  unsigned reset_remaining_ = 0;
+  unsigned resets_done_ = 0;
+  uint64_t next_reset_cycle_ = 0;
+  uint64_t release_cycle_ = 0;      // first cycle with reset released
+  uint64_t last_commit_cycle_ = 0;
+  uint64_t last_recovery_cycle_ = 0;
+  bool recovering_ = false;         // the block's level for the next cycle
+  bool draining_ = false;           // the whole path has committed
+  uint64_t drain_start_ = 0;
+  bool done_ = false;
+};
+
+}  // namespace rmr

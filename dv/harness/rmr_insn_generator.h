@@ -1,0 +1,45 @@
+#pragma once
+
+#include <cstdint>
+
+#include "rmr_random.h"
+
+namespace rmr {
+
+// Random legal instructions of the executed subset, on the registers that the
+// build has. Loads and stores addressed from x0 fall in [0, kScratchBytes).
+class InsnGenerator {
+ public:
+  static constexpr unsigned kScratchBytes = 2048;
+
+  struct Mix {
+    bool stores = false;
+    bool jumps = false;
+  };
+
+  InsnGenerator(unsigned int_regs, unsigned fp_regs) : int_regs_(int_regs), fp_regs_(fp_regs) {}
+
+  uint32_t next(Random& random, const Mix& mix) const;
+
+  // ENCODERS
+  static uint32_t r_type(unsigned funct7, unsigned rs2, unsigned rs1, unsigned funct3, unsigned rd, unsigned opcode);
+  static uint32_t i_type(int32_t imm, unsigned rs1, unsigned funct3, unsigned rd, unsigned opcode);
+  static uint32_t s_type(int32_t imm, unsigned rs2, unsigned rs1, unsigned funct3, unsigned opcode);
+  static uint32_t b_type(int32_t imm, unsigned rs2, unsigned rs1, unsigned funct3);
+  static uint32_t u_type(uint32_t imm, unsigned rd, unsigned opcode);
+  static uint32_t j_type(int32_t imm, unsigned rd);
+  static uint32_t r4_type(unsigned rs3, unsigned rs2, unsigned rs1, unsigned rm, unsigned rd, unsigned opcode);
+
+ private:
+  unsigned int_reg(Random& random) const { return static_cast<unsigned>(random.below(int_regs_)); }
+  unsigned fp_reg(Random& random) const { return static_cast<unsigned>(random.below(fp_regs_)); }
+  uint32_t integer_op(Random& random) const;
+  uint32_t idiom(Random& random) const;
+  uint32_t fp_op(Random& random) const;
+  uint32_t memory_op(Random& random, bool store) const;
+
+  unsigned int_regs_;
+  unsigned fp_regs_;
+};
+
+}  // namespace rmr

@@ -1,0 +1,48 @@
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <ostream>
+#include <string>
+#include <vector>
+
+#include "rmr_options.h"
+#include "rmr_txn.h"
+
+namespace rmr {
+
+struct Recovery;
+
+// Counts and measured figures of a run.
+class Stats {
+ public:
+  void count(const std::string& name, uint64_t amount = 1) { counts_[name] += amount; }
+
+  void cycle(const Cycle& cycle, bool throughput);
+  void recovery_accepted(uint64_t cycle, const Recovery& recovery, bool while_recovering);
+  void decode_fire(uint64_t cycle);
+  void cancel_recovery();
+
+  void print(std::ostream& out) const;
+
+  // Empty when every target given on the command line is met.
+  std::string missed_targets(const Options& options) const;
+
+ private:
+  struct Measurement {
+    bool active = false;
+    bool checkpointed = false;
+    uint64_t accepted = 0;
+    uint64_t walk_cycles = 0;
+  };
+
+  bool throughput_window(uint64_t* renamed, uint64_t* cycles) const;
+
+  std::map<std::string, uint64_t> counts_;
+  Measurement pending_;
+  std::vector<uint64_t> checkpointed_;  // resolve to first correct-path handshake
+  std::vector<uint64_t> walked_;        // the same less the walk cycles
+  std::vector<uint8_t> renamed_;        // per cycle, throughput mode only
+};
+
+}  // namespace rmr
