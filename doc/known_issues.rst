@@ -48,3 +48,9 @@ Weaknesses
 - The map table spends most of its area on the load enables of the twelve
   snapshots, because ASAP7 has no enable flop. Gated snapshot clocks behind
   a clock-gate wrapper would remove them, and are left for the area work.
+- The harness checks the free counts for equality only when the block is
+  idle and bounds them in other cycles. The reference model checks them
+  exactly wherever the specification defines them.
+- No test reaches the FP register stall (``stall_fp_regs``), because rows
+  run out first on the programs and random paths.
+- Wrong-path groups carry no stores, jumps or CSR instructions.
