@@ -108,15 +108,16 @@ tail and committed head, each carrying a wrap bit. The array is reset to the
 initial contents.
 
 R2 never reads the array. It uses a window of six flops, which holds
-``list[head + i]`` for the first ``window_count`` entries. The next window
-is formed from six array reads at ``head + 6 + i`` made from the registered
-head, beside R2, and a final mux by the pop count. When the window is not
-full the reads are made at ``head + i`` instead (refill mode), so registers
-released after the window was loaded enter it. Only entries below the
-count at the start of the cycle are taken as valid, so a register released
-at the end of cycle t enters the window at the end of t + 1. A head restore,
-return or copy empties the window, and the next cycle refills it, well
-before the next R2.
+``list[head + i]`` for the first ``window_count`` entries. Six array reads
+at ``head + window_count + i``, made from the registered head and count,
+continue the list past the window. The next window is taken from the window
+followed by the reads, by a final mux on the pop count, and holds
+min(6, free count − pops) entries, because only positions below the free
+count at the start of the cycle are valid. A register released at the end of
+cycle t is therefore in the window from t + 2. A head restore, return or
+copy empties the window, and the next cycle refills it, well before the
+next R2. The free count itself is taken from the head and tail, with no
+register of its own, to keep the walk's return count off the count update.
 
 Releases are compacted in lane order and written at the tail. The committed
 head advances by the allocations of committed µops. Twelve head snapshots

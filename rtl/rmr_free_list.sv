@@ -97,10 +97,9 @@ module rmr_free_list
   // walk's return count and the count update on one path that missed 400 MHz.
   span_t                                    free_count;
   ptr_t  [      Offsets-1:0]                head_offset;
-  logic                                     refill;
   logic  [            W-1:0][IndexBits-1:0] read_index;
   logic  [            W-1:0][ PregBits-1:0] read_preg;
-  logic  [      Offsets-1:0][ PregBits-1:0] window_source;
+  logic  [      Offsets-1:0][ PregBits-1:0] window_source;  // window, then reads
   logic  [              W:0][CountBits-1:0] count_after_pops;
   logic  [            W-1:0][ PregBits-1:0] window_next;
   logic  [    CountBits-1:0]                window_count_next;
@@ -117,7 +116,6 @@ module rmr_free_list
   logic  [      Entries-1:0]                slot_write;
   logic  [      Entries-1:0][ PregBits-1:0] slot_data;
 
-
   // HEAD OFFSETS
   // These serve the array reads, the popped head and the snapshot head, so
   // the late pop count only selects among them.
@@ -126,17 +124,18 @@ module rmr_free_list
   end
 
   // ARRAY READS
-  assign refill = (window_count_q != CountBits'(W));
-
-  for (genvar k = 0; k < W; k++) begin : g_read
-    assign read_index[k] = refill ? head_offset[k].index : head_offset[W+k].index;
-  end
-
-  // Entries is rarely a power of two, so the read is an AND-OR mux that gives
-  // zero past the end instead of an undefined value.
+  // The reads continue the list past the window, so a short window fills as it
+  // is popped. Entries is rarely a power of two, so the read is an AND-OR mux
+  // that gives zero past the end instead of an undefined value.
   always_comb begin
     read_preg = '0;
     for (int unsigned k = 0; k < W; k++) begin
+      read_index[k] = head_offset[k].index;
+      for (int unsigned c = 1; c <= W; c++) begin
+        if (window_count_q == CountBits'(c)) begin
+          read_index[k] = head_offset[c+k].index;
+        end
+      end
       for (int unsigned e = 0; e < Entries; e++) begin
         if (read_index[k] == IndexBits'(e)) begin
           read_preg[k] = read_preg[k] | list_q[e];
@@ -145,24 +144,25 @@ module rmr_free_list
     end
   end
 
-  for (genvar k = 0; k < W; k++) begin : g_window_source
-    assign window_source[k]   = refill ? read_preg[k] : window_q[k];
-    assign window_source[W+k] = read_preg[k];
+  always_comb begin
+    window_source = '0;
+    window_source[W-1:0] = window_q;
+    for (int unsigned c = 0; c <= W; c++) begin
+      if (window_count_q == CountBits'(c)) begin
+        for (int unsigned k = 0; k < W; k++) begin
+          window_source[c+k] = read_preg[k];
+        end
+      end
+    end
   end
 
   // NEXT WINDOW
-  always_comb begin
-    span_t near_free;
+  // Only positions below the free count at the start of the cycle are valid,
+  // so a register released at the end of cycle t is in the window from t + 2.
+  for (genvar p = 0; p <= W; p++) begin : g_count_after_pops
     span_t left;
-    near_free = (free_count < span_t'(W)) ? free_count : span_t'(W);
-    for (int unsigned p = 0; p <= W; p++) begin
-      left = free_count - span_t'(p);
-      if (refill) begin
-        count_after_pops[p] = CountBits'(near_free - span_t'(p));
-      end else begin
-        count_after_pops[p] = (left < span_t'(W)) ? CountBits'(left) : CountBits'(W);
-      end
-    end
+    assign left = free_count - span_t'(p);
+    assign count_after_pops[p] = (left < span_t'(W)) ? CountBits'(left) : CountBits'(W);
   end
 
   always_comb begin

@@ -150,6 +150,12 @@ module rmr_free_list_tb;
     typedef int unsigned histogram_t[W+1];
     typedef longint unsigned position_t[Snapshots];
     typedef bit flag_t[Snapshots];
+    typedef enum int unsigned {
+      ShortDrain,
+      ShortRelease,
+      ShortRefill,
+      ShortFull
+    } short_step_e;
 
     preg_queue_t list;
     int unsigned speculative;
@@ -163,6 +169,8 @@ module rmr_free_list_tb;
     longint unsigned rng;
     int unsigned phase;
     int unsigned phase_left;
+    short_step_e short_step;
+    int unsigned short_target;
     int unsigned walk_left;
     bit after_reset;
     bit in_reset;
@@ -185,6 +193,7 @@ module rmr_free_list_tb;
     int unsigned full_cycles;
     int unsigned resets;
     int unsigned first_cycle_pops;
+    int unsigned short_cases;
 
     function automatic int unsigned draw(int unsigned bound);
       rng = rng ^ (rng << 13);
@@ -202,6 +211,7 @@ module rmr_free_list_tb;
     endfunction
 
     function automatic void model_reset();
+      short_step = ShortDrain;
       list.delete();
       in_use.delete();
       for (int unsigned k = 0; k < InitCount; k++) begin
@@ -238,6 +248,7 @@ module rmr_free_list_tb;
       full_cycles = 0;
       resets = 0;
       first_cycle_pops = 0;
+      short_cases = 0;
     endfunction
 
     function automatic void check();
@@ -288,11 +299,38 @@ module rmr_free_list_tb;
       commit_pops = CountBits'(draw(W + 1));
     endfunction
 
+    // SHORT WINDOW CASE
+    // The list is drained below W registers and left until the window holds
+    // them all. W releases land, the short window is popped in the next cycle,
+    // and the cycle after that pops W. A window refilled from the head alone
+    // would be short there by the registers popped.
+    function automatic int unsigned short_pops(int unsigned limit);
+      int unsigned free_start;
+      free_start = free_now();
+      case (short_step)
+        ShortDrain: return (free_start > short_target) ? min2(limit, free_start - short_target) : 0;
+        ShortRefill: return 1 + draw(limit);
+        ShortFull: return limit;
+        default: return 0;
+      endcase
+    endfunction
+
+    function automatic int unsigned short_releases(int unsigned limit);
+      int unsigned free_start;
+      free_start = free_now();
+      case (short_step)
+        ShortDrain: return (free_start < short_target) ? min2(limit, short_target - free_start) : 0;
+        ShortRelease: return limit;
+        default: return 0;
+      endcase
+    endfunction
+
     function automatic int unsigned pick_pops(int unsigned limit);
       case (phase)
         1: return (draw(10) < 8) ? limit : draw(limit + 1);
         2: return (draw(10) < 9) ? 0 : draw(limit + 1);
-        default: return draw(limit + 1);
+        3: return draw(limit + 1);
+        default: return short_pops(limit);
       endcase
     endfunction
 
@@ -300,7 +338,8 @@ module rmr_free_list_tb;
       case (phase)
         1: return (draw(10) < 1) ? draw(limit + 1) : 0;
         2: return limit;
-        default: return draw(limit + 1);
+        3: return draw(limit + 1);
+        default: return short_releases(limit);
       endcase
     endfunction
 
@@ -309,7 +348,8 @@ module rmr_free_list_tb;
         0: return 3;
         1: return 1;
         2: return 0;
-        default: return 25;
+        3: return 25;
+        default: return 0;
       endcase
     endfunction
 
@@ -335,10 +375,35 @@ module rmr_free_list_tb;
       jump = 1'b0;
 
       if (phase_left == 0) begin
-        phase = draw(4);
-        phase_left = 20 + draw(300);
+        phase = draw(5);
+        phase_left = (phase == 4) ? 4 * Entries + 100 : 20 + draw(300);
+        short_step = ShortDrain;
+        short_target = 1 + draw(W - 1);
       end
       phase_left--;
+
+      // Short-window case steps
+      if (phase == 4) begin
+        case (short_step)
+          ShortDrain: begin
+            if (walk_left == 0 && free_start == short_target && window_expected == short_target
+                && in_use.size() >= W) begin
+              short_step = ShortRelease;
+            end
+          end
+          ShortRelease: short_step = ShortRefill;
+          ShortRefill: begin
+            if (window_expected != W) begin
+              $fatal(1, "env %0d cycle %0d: short-window case has a window of %0d, expected %0d",
+                     g, cycle, window_expected, W);
+            end
+            short_step = ShortFull;
+            short_cases++;
+            phase_left = 0;
+          end
+          default: ;
+        endcase
+      end
 
       for (int unsigned s = 0; s < Snapshots; s++) begin
         if (snap_live[s]) live_ids.push_back(s);
@@ -398,7 +463,7 @@ module rmr_free_list_tb;
       // Commit of registers handed out before this cycle
       if (!copy) begin
         commits = min2(W, min2(speculative, spec_next));
-        commits = (phase == 2) ? commits : draw(commits + 1);
+        commits = (phase == 2 || phase == 4) ? commits : draw(commits + 1);
         commit_pops = CountBits'(commits);
         if (commits > 0 && jump) commit_in_recovery++;
       end else begin
@@ -441,9 +506,10 @@ module rmr_free_list_tb;
       if (free_start == Entries) full_cycles++;
 
       // Model: window, snapshot, head, commit, tail
+      // The window of the next cycle holds the registers on the list at the
+      // start of this one less those popped, and at most W.
       if (jump) window_expected = 0;
-      else if (window_expected == W) window_expected = min2(W, free_start - pops);
-      else window_expected = min2(W, free_start) - pops;
+      else window_expected = min2(W, free_start - pops);
 
       if (snap_capture) begin
         snap_pos[snap_id]  = committed_pos + longint'(speculative) + longint'(snap_pops);
@@ -474,9 +540,9 @@ module rmr_free_list_tb;
 
     function automatic void report();
       $display(
-          "env %0d: %0d entries, %0d wraps since reset, captures %0d, restores %0d, returns %0d, copies %0d, empty %0d, full %0d, refill pops %0d",
+          "env %0d: %0d entries, %0d wraps since reset, captures %0d, restores %0d, returns %0d, copies %0d, empty %0d, full %0d, refill pops %0d, short-window cases %0d",
           g, Entries, committed_pos / longint'(Entries), captures, restores, returns, copies,
-          empty_cycles, full_cycles, refill_pops);
+          empty_cycles, full_cycles, refill_pops, short_cases);
       for (int unsigned n = 0; n <= W; n++) begin
         if (pops_seen[n] == 0) $fatal(1, "env %0d: never popped %0d", g, n);
         if (releases_seen[n] == 0) $fatal(1, "env %0d: never released %0d", g, n);
@@ -490,6 +556,7 @@ module rmr_free_list_tb;
       end
       if (commit_in_recovery == 0) $fatal(1, "env %0d: no commit beside a recovery", g);
       if (refill_pops == 0) $fatal(1, "env %0d: never popped from a short window", g);
+      if (short_cases == 0) $fatal(1, "env %0d: the short-window case never completed", g);
       if (empty_cycles == 0 || full_cycles == 0) $fatal(1, "env %0d: never empty or never full", g);
       if (committed_pos < 2 * Entries) $fatal(1, "env %0d: the list did not wrap twice", g);
       if (resets < 3 || first_cycle_pops < 3) begin
