@@ -7,6 +7,9 @@
 #include "Vrmr_tb_top.h"
 #include "rmr_tests.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -78,6 +81,7 @@ int main(int argc, char** argv) {
   rmr::add_rename_tests(tests);
   rmr::add_recovery_tests(tests);
   rmr::add_review_tests(tests);
+  rmr::add_review2_tests(tests);
   rmr::add_resource_tests(tests);
   rmr::add_reset_tests(tests);
   if (list) {
@@ -109,6 +113,9 @@ int main(int argc, char** argv) {
   bench.run(2);
   if (!bench.failed() && bench.tlm().failed()) bench.check(false, "model: " + bench.tlm().error());
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
 
   std::printf("test %s build %s seed %llu cycles %llu groups checked %llu\n", chosen->name, build.c_str(),
               static_cast<unsigned long long>(seed), static_cast<unsigned long long>(bench.now()),

@@ -20,6 +20,7 @@ struct TestCase {
 void add_rename_tests(std::vector<TestCase>& tests);
 void add_recovery_tests(std::vector<TestCase>& tests);
 void add_review_tests(std::vector<TestCase>& tests);
+void add_review2_tests(std::vector<TestCase>& tests);
 void add_resource_tests(std::vector<TestCase>& tests);
 void add_reset_tests(std::vector<TestCase>& tests);
 

@@ -4,6 +4,9 @@
 #include "rmr_harness.h"
 #include "rmr_options.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 int main(int argc, char** argv) {
   rmr::Options options;
@@ -18,5 +21,9 @@ int main(int argc, char** argv) {
   context->fatalOnError(false);
 
   rmr::Harness harness(options, context.get());
-  return harness.run();
+  const int status = harness.run();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
+  return status;
 }
