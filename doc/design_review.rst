@@ -159,8 +159,8 @@ this release names the test that the test plan holds for it.
      - Held by the design: during a recovery, ages stay measured from the
        commit row of the first acceptance, so a committed branch stays
        older than any new point. The architecture note now says so.
-     - recovery unit testbench (random retargets with commits during
-       walks); no directed test of this exact sequence yet
+     - directed tests ``pr1_retarget_in_walk``,
+       ``pr1_mispredict_after_walk`` and ``pr1_exception_in_walk``
    * - PR-2
      - In refill mode the window read at head + i, so after a pop of p it
        held at most six less p registers while the list held more, and a

@@ -17,7 +17,10 @@ Features not built
 - The formal proofs of the invariants (SymbiYosys on the formal build) are
   not written. Several units use ``|->`` in their assertions, which the
   formal flow cannot read, so the proofs will need their own checks.
-- Coverage (``make coverage``) is not set up.
+- ``make coverage`` runs outside CI, on the plain build only, with no
+  cover points of the test plan yet. The requirements add it to CI once
+  every unit, the sharing buffer and the predictor included, runs at the
+  top level.
 
 Targets not yet measured
 ------------------------
