@@ -276,6 +276,50 @@ void rename_classes(Bench& b) {
   for (unsigned i = 0; i < 4; i++) b.check(!d5.out.slot[i].rd.valid, "an unknown encoding has a destination");
 }
 
+void rename_system(Bench& b) {
+  auto csr = [](uint32_t funct3, uint32_t rd, uint32_t source) { return i_type(0x300, source, funct3, rd, 0x73); };
+  const uint32_t ebreak = i_type(1, 0, 0, 0, 0x73);
+  const uint32_t funct3_100 = csr(4, 14, 15);
+
+  // Every CSR form with a destination, register sources read from the group
+  const unsigned g1 = b.send({{csr(1, 5, 6)}, {csr(2, 7, 5)}, {csr(3, 8, 0)}, {csr(5, 9, 3)}, {csr(6, 10, 0)},
+                              {csr(7, 11, 7)}});
+  const unsigned g2 = b.send({{csr(1, 0, 7)}, {csr(2, 0, 0)}, {csr(5, 0, 4)}, {ecall()}, {ebreak}, {funct3_100}});
+  const unsigned g3 = b.send({{add(12, 5, 9)}, {add(13, 11, 8)}, {add(14, 10, 15)}});
+  const DispatchRecord d1 = wait_dispatch(b, g1);
+  const DispatchRecord d2 = wait_dispatch(b, g2);
+  const DispatchRecord d3 = wait_dispatch(b, g3);
+  b.run(3);
+  if (b.failed()) return;
+
+  const char* shape1[] = {"II..", "II..", "II..", "I...", "I...", "I..."};
+  for (unsigned i = 0; i < 6; i++) {
+    expect_shape(b, d1, i, shape1[i]);
+    int_rd(b, d1, i, 1 + i);
+    b.check(!d1.out.slot[i].zero_idiom, "a CSR access is marked as a zero idiom");
+  }
+  int_rs(b, d1, 0, 0, 0);
+  int_rs(b, d1, 1, 0, 1);
+  int_rs(b, d1, 2, 0, 0);
+
+  // An x0 destination and the encodings without registers
+  const char* shape2[] = {".I..", ".I..", "....", "....", "....", "...."};
+  for (unsigned i = 0; i < 6; i++) expect_shape(b, d2, i, shape2[i]);
+  int_rs(b, d2, 0, 0, 2);
+  int_rs(b, d2, 1, 0, 0);
+
+  // Consumers of the CSR results
+  int_rd(b, d3, 0, 7);
+  int_rs(b, d3, 0, 0, 1);
+  int_rs(b, d3, 0, 1, 4);
+  int_rd(b, d3, 1, 8);
+  int_rs(b, d3, 1, 0, 6);
+  int_rs(b, d3, 1, 1, 3);
+  int_rd(b, d3, 2, 9);
+  int_rs(b, d3, 2, 0, 5);
+  int_rs(b, d3, 2, 1, 0);
+}
+
 }  // namespace
 
 void add_rename_tests(std::vector<TestCase>& tests) {
@@ -283,6 +327,7 @@ void add_rename_tests(std::vector<TestCase>& tests) {
   tests.push_back({"rename_x0_zero_idiom", rename_x0_zero_idiom, true});
   tests.push_back({"rename_moves", rename_moves, true});
   tests.push_back({"rename_classes", rename_classes, true});
+  tests.push_back({"rename_system", rename_system, true});
 }
 
 }  // namespace rmr
