@@ -11,8 +11,12 @@ ONLY         ?=
 # Mutant runs drop these, because a fault often leaves a signal unused
 UNIT_WARNINGS ?= -Wall
 
-# Mutants that run in CI, by id in dv/tests/mutants.rst
-CI_MUTANTS :=
+# Mutants that run in CI, by id in dv/tests/mutants.rst (every killed row)
+CI_MUTANTS := M01 M02 M04 M05 M06 M07 M08 M09 M10 M11 M12 M13 M14 M15 \
+  M16 M17 M18 M19 M20 M21 M22 M23 M24 M25 M27 M29 M30
+
+# Rows that no test can kill, proved equal to the design by make mutants-equiv
+MUTANTS_EQUAL := dv/formal/mutants/equivalent.list
 
 # BUILDS
 BUILDS        := default plain movelim membyp formal
@@ -50,7 +54,7 @@ STARTUP       := $(CASES)/crt0.S $(CASES)/link.ld dv/scripts/check_insns.py
 RUNNER = $(PYTHON) dv/scripts/run_tests.py --out $(OUT) --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
   --unit-seeds "$(UNIT_SEEDS)" --unit-sim "$(SIM_UNIT)" $(if $(ONLY),--only "$(ONLY)")
 
-.PHONY: help lint elab synth programs test mutants mutants-ci check-tools clean
+.PHONY: help lint elab synth programs test mutants mutants-ci mutants-equiv check-tools clean
 .DELETE_ON_ERROR:
 .SECONDARY:
 
@@ -60,7 +64,11 @@ help:
 	@echo "make synth       full-size synthesis of the default and plain builds, report in $(OUT)/synth"
 	@echo "make programs    test programs and their Spike commit logs in $(OUT)/programs"
 	@echo "make test        unit, directed and harness tests (ONLY=<names> for a subset)"
+	@echo "make coverage    line and branch coverage of the RTL over the plain-build tests, in $(OUT)/coverage"
 	@echo "make mutants     every mutant of dv/tests/mutants.rst against its test"
+	@echo "make mutants-ci  the mutants of CI_MUTANTS against their tests"
+	@echo "make mutants-equiv eqy proofs of the mutants that no stimulus at the ports can show"
+	@echo "make planted     the deliberate faults of dv/tests/planted.rst, each against its harness test"
 	@echo "make check-tools the tools that CI needs"
 	@echo "make clean       remove $(OUT)"
 	@echo "Builds: $(BUILDS). Tool commands: tools/tools.mk"
@@ -156,12 +164,45 @@ test: | tool-verilator tool-$(SIM) tool-$(RISCV_CC) tool-spike tool-dtc
 	  || echo "Some builds failed. Their tests fail below as missing binaries."
 	@$(RUNNER) run
 
+# COVERAGE
+# Runs every plain-build line of both test lists with Verilator's line and
+# branch points. A figure under the target is reported, not failed.
+COV_DIR    := $(OUT)/coverage
+COV_TARGET := 90
+COV_FLAGS  = --cc --exe --build -j $(NPROC) -O2 --assert --coverage-line --x-assign unique --x-initial unique \
+  -f dv/tb/rmr_tb.f --top-module rmr_tb_top -GBuild=$(BUILD_plain) --Mdir $(@D)
+
+.PHONY: coverage
+
+coverage: $(COV_DIR)/directed/rmr_directed $(COV_DIR)/harness/rmr_harness programs | tool-verilator_coverage
+	$(PYTHON) dv/scripts/coverage.py --out $(OUT) --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --target $(COV_TARGET) \
+	  --directed $(COV_DIR)/directed/rmr_directed --harness $(COV_DIR)/harness/rmr_harness
+
+$(COV_DIR)/directed/rmr_directed: $(DESIGN) $(MODEL) $(wildcard dv/directed/*) | tool-verilator
+	@rm -f $@ && mkdir -p $(@D)
+	timeout $(BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(TB_CFLAGS) -I$(CURDIR)/dv/directed" -o rmr_directed \
+	  $(wildcard dv/directed/*.cpp dv/tlm/*.cpp) $(logged)
+
+$(COV_DIR)/harness/rmr_harness: $(DESIGN) $(MODEL) $(wildcard dv/harness/*) | tool-verilator
+	@rm -f $@ && mkdir -p $(@D)
+	timeout $(BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(TB_CFLAGS) -I$(CURDIR)/dv/harness" -o rmr_harness \
+	  $(wildcard dv/harness/*.cpp dv/tlm/*.cpp) $(logged)
+
 mutants:
 	@test -f dv/scripts/mutants.py || { echo "error: dv/scripts/mutants.py is missing"; exit 1; }
-	$(PYTHON) dv/scripts/mutants.py --out $(OUT) run
+	$(PYTHON) dv/scripts/mutants.py --out $(OUT) run --equivalent $(MUTANTS_EQUAL)
 
 mutants-ci:
 	$(if $(CI_MUTANTS),$(PYTHON) dv/scripts/mutants.py --out $(OUT) run $(CI_MUTANTS),@echo "No mutant has joined CI.")
+
+mutants-equiv: | tool-eqy tool-yosys
+	$(PYTHON) dv/formal/mutants/equiv.py --out $(OUT) --jobs $(NPROC)
+
+# PLANTED FAULTS
+.PHONY: planted
+
+planted:
+	$(PYTHON) dv/scripts/mutants.py --out $(OUT) --table dv/tests/planted.rst run --words caught,missed
 
 # TOOLS
 check-tools: tool-verilator tool-slang $(addprefix tool-,$(TEAM_TOOLS)) tool-$(RISCV_CC) tool-dtc tool-spike

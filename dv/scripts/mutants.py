@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import hashlib
+import os
 import re
 import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from pathlib import Path
 
 TABLE_HEAD = """Mutants
@@ -39,6 +42,7 @@ SKIPPED_LINE = re.compile(
 )
 CONTROL_LINE = re.compile(r"\b(if|case|casez|casex)\b|valid|ready|(_en|_enable)\b|\ben_|\benable")
 ASSERTION_SECTION = re.compile(r"^\s*//\s*ASSERTIONS")
+ENUM_START = re.compile(r"\btypedef\s+enum\b")
 
 OPERATORS = ("flip_equality", "swap_logic", "drop_not", "nudge_constant", "fix_condition", "swap_less")
 
@@ -163,12 +167,20 @@ def candidates(root):
         if path.name in SKIPPED_FILES:
             continue
         in_assertions = False
+        in_enum = False
         for number, line in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
             if ASSERTION_SECTION.match(line):
                 in_assertions = True
             if re.match(r"^\s*endmodule", line):
                 in_assertions = False
             code = code_part(line).strip()
+            # A nudged enumeration value usually repeats another one and does not build.
+            if ENUM_START.search(code):
+                in_enum = "}" not in code
+                continue
+            if in_enum:
+                in_enum = "}" not in code
+                continue
             if in_assertions or not code or SKIPPED_LINE.search(code):
                 continue
             if pick_mutation(path.name, line.strip()) is None:
@@ -219,26 +231,28 @@ def read_table(path):
     rows = []
     if not path.is_file():
         return rows
-    cells = []
     for line in path.read_text(encoding="utf-8").splitlines():
         if line.startswith("   * - "):
-            if len(cells) == 5:
-                rows.append(cells)
-            cells = [line[len("   * - "):].strip()]
-        elif line.startswith("     - ") and cells:
-            cells.append(line[len("     - "):].strip())
-    if len(cells) == 5:
-        rows.append(cells)
+            rows.append([line[len("   * - "):].strip()])
+        elif line.startswith("     - ") and rows:
+            rows[-1].append(line[len("     - "):].strip())
+    if not rows:
+        return []
+    # Columns are found by their heading, so a table may carry more than these.
+    heading = [cell.lower() for cell in rows[0]]
     table = []
-    for ident, where, old, new, test in rows[1:]:
-        file_name, number = where.rsplit(":", 1)
+    for cells in rows[1:]:
+        if len(cells) != len(heading):
+            sys.exit(f"{path}: row {cells[0]} has {len(cells)} cells, the heading has {len(heading)}")
+        cell = dict(zip(heading, cells))
+        file_name, number = cell["line"].rsplit(":", 1)
         table.append({
-            "id": ident,
+            "id": cell["id"],
             "file": file_name,
             "line": int(number),
-            "old": old[2:-2],
-            "new": new[2:-2],
-            "test": test,
+            "old": cell["old text"][2:-2],
+            "new": cell["new text"][2:-2],
+            "test": cell["test"],
         })
     return table
 
@@ -275,11 +289,16 @@ def draw(args):
     # Each draw has its own fixed source, so the same table always grows the same way.
     random_source(source, f"remora-rat mutants {len(table)}")
 
-    half = (args.count + 1) // 2
+    # Keep half of the whole table in control logic, rows already drawn included.
+    drawn_control = sum(bool(CONTROL_LINE.search(code_part(row["old"]))) for row in table)
+    half = (len(table) + args.count + 1) // 2 - drawn_control
+    half = min(max(half, 0), args.count)
     drawn = shuffle_pick(control, half, source) + shuffle_pick(other, args.count - half, source)
     if len(drawn) < args.count:
         print(f"only {len(drawn)} lines could be drawn", file=sys.stderr)
 
+    # Rows that left the table keep their ids, so numbering goes on from the highest one.
+    last_id = max((int(row["id"].lstrip("M")) for row in table), default=0)
     new_rows = []
     for entry in drawn:
         file_name, number = tuple_of(entry)
@@ -289,7 +308,7 @@ def draw(args):
         if not test:
             print("no test to name: give --test", file=sys.stderr)
             return 1
-        ident = f"M{len(table) + len(new_rows) + 1:02d}"
+        ident = f"M{last_id + len(new_rows) + 1:02d}"
         new_rows.append((ident, f"{file_name}:{number}", text, mutated, test))
 
     if not table_path.is_file():
@@ -309,7 +328,7 @@ def copy_tree(root, destination):
         shutil.rmtree(destination)
     destination.mkdir(parents=True)
     for name in ("rtl", "dv", "tools"):
-        shutil.copytree(root / name, destination / name)
+        shutil.copytree(root / name, destination / name, ignore=shutil.ignore_patterns("__pycache__"))
     shutil.copy(root / "Makefile", destination / "Makefile")
 
 
@@ -330,21 +349,43 @@ def apply(tree, row):
     return None
 
 
-def run_test(tree, out, label, timeout):
-    command = ["make", "-C", str(tree), "--no-print-directory", f"OUT={out}", f"ONLY={label}",
+FIRST_ERROR = re.compile(r"%Error|%Fatal|Assertion failed|RESULT FAIL")
+
+
+def first_error(log):
+    if log.is_file():
+        for line in log.read_text(encoding="utf-8", errors="replace").splitlines():
+            if FIRST_ERROR.search(line) and not line.startswith("$ "):
+                return line.strip()
+    return ""
+
+
+def run_tests(tree, out, labels, timeout):
+    command = ["make", "-C", str(tree), "--no-print-directory", f"OUT={out}", f"ONLY={' '.join(labels)}",
                f"TEST_TIMEOUT={timeout}", "UNIT_WARNINGS=-Wall -Wno-fatal", "test"]
     log = out / "mutant_run.log"
     out.mkdir(parents=True, exist_ok=True)
+    results = out / "test" / "results.tsv"
+    results.unlink(missing_ok=True)
     with open(log, "w", encoding="utf-8") as handle:
         subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, check=False)
-    results = out / "test" / "results.tsv"
-    if not results.is_file():
-        return "FAIL", f"no result, see {log}"
-    for line in results.read_text(encoding="utf-8").splitlines():
-        name, status, reason = (line.split("\t") + ["", ""])[:3]
-        if name == label:
-            return status, reason
-    return "FAIL", f"no result for {label}, see {log}"
+    found = {}
+    if results.is_file():
+        for line in results.read_text(encoding="utf-8").splitlines():
+            name, status, reason = (line.split("\t") + ["", ""])[:3]
+            found[name] = (status, reason)
+    outcome = {}
+    for label in labels:
+        if label not in found:
+            outcome[label] = ("FAIL", f"no result for {label}, see {log}")
+            continue
+        status, reason = found[label]
+        # A unit testbench ends on a bare abort, so its first error line says more.
+        detail = first_error(out / "test" / f"{label.replace('/', '_')}.log") if status != "PASS" else ""
+        if detail and not reason.startswith(("missing binary", "time-out")):
+            reason = detail
+        outcome[label] = (status, reason)
+    return outcome
 
 
 def builds(tree):
@@ -356,6 +397,25 @@ def builds(tree):
         check=False,
     )
     return check.returncode == 0
+
+
+def judge(root, work, row, timeout):
+    tree = work / row["id"] / "src"
+    copy_tree(root, tree)
+    problem = apply(tree, row)
+    if problem:
+        return "no verdict", problem
+    if not builds(tree):
+        return "no verdict", "does not build"
+    label = row["test"]
+    status, reason = run_tests(tree, work / row["id"] / "build", [label], timeout)[label]
+    if status == "PASS":
+        return "survived", ""
+    if reason.startswith("missing binary"):
+        return "no verdict", "does not build"
+    if reason.startswith("time-out") or reason.startswith("no result"):
+        return "no verdict", reason
+    return "killed", reason
 
 
 def run(args):
@@ -371,47 +431,83 @@ def run(args):
     if not table:
         print(f"no mutant to run in {args.table}")
         return 1
+    if args.against:
+        for row in table:
+            row["test"] = args.against
 
-    work = Path(args.out).resolve() / "mutants"
+    start = time.monotonic()
+    work = Path(args.out).resolve() / Path(args.table).stem
+    caught, missed = args.words.split(",")
+    word = {"killed": caught, "survived": missed, "no verdict": "no verdict"}
+    labels = sorted({row["test"] for row in table})
+    print(f"{len(table)} mutants against {len(labels)} tests, {args.jobs} at a time", flush=True)
+
+    # Every named test must pass on the design itself first.
     clean_tree = work / "clean" / "src"
     copy_tree(root, clean_tree)
-    clean = {}
-    for label in sorted({row["test"] for row in table}):
-        status, reason = run_test(clean_tree, work / "clean" / "build", label, args.timeout)
-        clean[label] = (status, reason)
+    clean = run_tests(clean_tree, work / "clean" / "build", labels, args.timeout)
+    for label in labels:
+        status, reason = clean[label]
+        print(f"clean  {label}  {status}  {reason}".rstrip(), flush=True)
 
-    verdicts = []
+    verdicts = {}
+    seconds = {}
+    runnable = []
     for row in table:
-        label = row["test"]
-        if clean[label][0] != "PASS":
-            verdicts.append((row, "no verdict", f"{label} fails without the mutant: {clean[label][1]}"))
-            continue
-        tree = work / row["id"] / "src"
-        copy_tree(root, tree)
-        problem = apply(tree, row)
-        if problem:
-            verdicts.append((row, "no verdict", problem))
-            continue
-        if not builds(tree):
-            verdicts.append((row, "no verdict", "does not build"))
-            continue
-        status, reason = run_test(tree, work / row["id"] / "build", label, args.timeout)
-        if status == "PASS":
-            verdicts.append((row, "survived", ""))
-        elif reason.startswith("missing binary"):
-            verdicts.append((row, "no verdict", "does not build"))
-        elif reason.startswith("time-out"):
-            verdicts.append((row, "no verdict", reason))
+        status, reason = clean[row["test"]]
+        if status != "PASS":
+            verdicts[row["id"]] = ("no verdict", f"{row['test']} fails without the mutant: {reason}")
+            seconds[row["id"]] = 0.0
         else:
-            verdicts.append((row, "killed", reason))
-        print(f"{row['id']}  {verdicts[-1][1]}", flush=True)
+            runnable.append(row)
+
+    def timed(row):
+        begin = time.monotonic()
+        result = judge(root, work, row, args.timeout)
+        return row, result, time.monotonic() - begin
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for future in concurrent.futures.as_completed([pool.submit(timed, row) for row in runnable]):
+            row, result, spent = future.result()
+            verdicts[row["id"]] = result
+            seconds[row["id"]] = spent
+            print(f"{row['id']}  {word[result[0]]}  ({spent:.0f} s)", flush=True)
 
     print()
-    for row, verdict, reason in verdicts:
-        print(f"{row['id']}  {row['file']}:{row['line']}  {row['test']}  {verdict}  {reason}".rstrip())
-    killed = sum(verdict == "killed" for _, verdict, _ in verdicts)
-    print(f"\n{killed} killed, {len(verdicts) - killed} not killed")
-    return 0 if killed == len(verdicts) else 1
+    for row in table:
+        verdict, reason = verdicts[row["id"]]
+        print(f"{row['id']}  {row['file']}:{row['line']}  {row['test']}  {word[verdict]}  {reason}".rstrip())
+    with open(work / "results.tsv", "w", encoding="utf-8") as handle:
+        for row in table:
+            verdict, reason = verdicts[row["id"]]
+            handle.write(f"{row['id']}\t{row['test']}\t{word[verdict]}\t{seconds[row['id']]:.0f}\t{reason}\n")
+
+    counts = {name: sum(v == name for v, _ in verdicts.values()) for name in ("killed", "survived", "no verdict")}
+    print(f"\n{counts['killed']} {caught}, {counts['survived']} {missed}, {counts['no verdict']} without a verdict, "
+          f"in {time.monotonic() - start:.0f} s")
+
+    # A survivor passes only with an equivalence proof listed for it, which make mutants-equiv runs.
+    proved = proved_equal(root / args.equivalent) if args.equivalent else set()
+    explained = [row["id"] for row in table if verdicts[row["id"]][0] == "survived" and row["id"] in proved]
+    unexplained = [row["id"] for row in table if verdicts[row["id"]][0] != "killed" and row["id"] not in explained]
+    contradicted = [row["id"] for row in table if verdicts[row["id"]][0] == "killed" and row["id"] in proved]
+    if explained:
+        print(f"{missed.capitalize()}, listed as equal to the design but not proved by this run: {' '.join(explained)}")
+    if contradicted:
+        print(f"{caught.capitalize()} although listed as equal to the design: {' '.join(contradicted)}")
+    if unexplained:
+        print(f"Neither {caught} nor listed as equal to the design: {' '.join(unexplained)}")
+    return 1 if unexplained or contradicted else 0
+
+
+def proved_equal(path):
+    rows = set()
+    if path.is_file():
+        for line in path.read_text(encoding="utf-8").splitlines():
+            words = line.split("#", 1)[0].split()
+            if len(words) >= 2 and words[1] == "equal":
+                rows.add(words[0])
+    return rows
 
 
 def main():
@@ -426,6 +522,10 @@ def main():
     run_parser = commands.add_parser("run", help="run rows against their tests")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one test, in seconds")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="mutants run at once")
+    run_parser.add_argument("--against", help="run every chosen row against this test instead of its own")
+    run_parser.add_argument("--equivalent", help="list of the rows proved equal to the design, by id")
+    run_parser.add_argument("--words", default="killed,survived", help="what a failing and a passing test are called")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
