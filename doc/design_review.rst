@@ -71,8 +71,8 @@ this release names the test that the test plan holds for it.
      - timing
      - Six-register free-list windows in flops, R1 pointers resolved before
        R2, one operand select in R2.
-     - ``make synth``: R2 assignment and select +749 ps, R1 map read and
-       forwarding +880 ps, worst path of the block +256 ps (row walk)
+     - ``make synth``: R2 assignment and select +191 ps, R1 map read and
+       forwarding +748 ps, C2 +420 ps, snapshot restore +191 ps
    * - DR-7
      - The R1 prediction path ran from the macro through a 252-way log read,
        about 24 levels beyond the macro.

@@ -29,9 +29,13 @@ Targets not yet measured
   corners and equivalence of the netlist with the RTL are not checked.
 - The area ratio of the default build to the plain build is 1.000 in
   ``make synth`` only because no feature is built.
-- The plain build comes to 17,081 µm² in ``make synth``, about 25% over the
-  architecture's estimate of 11,500 to 13,700 µm². The free lists (5,681)
-  and the rename log (3,543) are the largest parts over their estimates.
+- The plain build comes to 17,161 µm² in ``make synth``, about 25% over the
+  architecture's estimate of 11,500 to 13,700 µm². The free lists (5,736)
+  and the rename log (3,552) are the largest parts over their estimates.
+- The free-list window refill is now the worst path in ``make synth``
+  (+191 ps), because the window count steers the read index of the
+  223-entry array. A registered read pointer would take that decode off
+  the path.
 
 Weaknesses
 ----------

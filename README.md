@@ -45,10 +45,14 @@ built yet. `doc/known_issues.rst` lists them with every other open point.
 | µops renamed a cycle on the ALU and branch stream | 6 | 6.000 (`throughput_plain`, `throughput_default`) | `make test` |
 | Decode ready after a checkpointed mispredict | at most 2 cycles | largest 2 | `make test` |
 | Decode ready after a walked mispredict, less the rows walked | at most 2 cycles | largest 2 | `make test` |
-| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | +256 ps (row walk) | `make synth` |
-| Cell area, plain build | baseline of the area target | 17,081 µm² | `make synth` |
+| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | +191 ps (free-list window refill) | `make synth` |
+| Cell area, plain build | baseline of the area target | 17,161 µm² | `make synth` |
 | Cell area, default build against the plain build | at most 1.2 | 1.000 (no feature built yet) | `make synth` |
 | Flops per snapshot | at most 700 | 545 | `make synth` |
+
+| RTL lines and branches reached, plain build | 90% | 99.3% and 98.5% | `make coverage` |
+| Mutants killed by their tests | every row, at most two waived | 27 of 30 killed, 3 proved equal to the design, none waived | `make mutants`, `make mutants-equiv` |
+| Planted wrong mapping, double release and leaked register | caught | 6 of 6 caught by the harness | `make planted` |
 
 The synthesis slacks take an ideal clock and wire loads by fan-out. Hold is
 first timed in layout, which is not run yet.
@@ -67,6 +71,10 @@ Other targets:
 | `make programs` | the test programs and their Spike commit logs |
 | `make mutants` | the deliberate RTL faults of `dv/tests/mutants.rst` against their tests |
 | `make synth` | synthesis of the plain and default builds at 400 MHz, with area by unit, flops per snapshot and the worst path of each stage |
+| `make coverage` | line and branch coverage of the RTL over the plain-build tests |
+| `make mutants-ci` | the mutants that run in CI |
+| `make mutants-equiv` | proofs that the mutants no test can kill leave the design unchanged |
+| `make planted` | planted faults of each kind the harness must catch |
 
 The block needs Verilator, slang, Python 3, the Debian packages
 `gcc-riscv64-unknown-elf` and `device-tree-compiler`, and Spike. Spike comes
