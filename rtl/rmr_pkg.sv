@@ -51,77 +51,17 @@ package rmr_pkg;
       SdtEntries: 1024
   };
 
-  localparam rmr_cfg_t RmrCfgPlain = '{
-      Width: 6,
-      IntArchRegs: 32,
-      FpArchRegs: 32,
-      IntPhysRegs: 224,
-      FpPhysRegs: 192,
-      RobRows: 42,
-      Snapshots: 12,
-      ShareEntries: 32,
-      CounterBits: 3,
-      MovElim: 1'b0,
-      MemByp: 1'b0,
-      PcBits: 16,
-      HistBits: 16,
-      AddrBits: 16,
-      PayloadBits: 16,
-      PredBaseEntries: 1024,
-      PredTagEntries: 512,
-      PredTagBits: 8,
-      PredShortHist: 8,
-      PredLongHist: 16,
-      SdtEntries: 1024
-  };
+  function automatic rmr_cfg_t rmr_with_features(rmr_cfg_t base, bit movelim, bit membyp);
+    rmr_cfg_t cfg;
+    cfg         = base;
+    cfg.MovElim = movelim;
+    cfg.MemByp  = membyp;
+    return cfg;
+  endfunction
 
-  localparam rmr_cfg_t RmrCfgMovElim = '{
-      Width: 6,
-      IntArchRegs: 32,
-      FpArchRegs: 32,
-      IntPhysRegs: 224,
-      FpPhysRegs: 192,
-      RobRows: 42,
-      Snapshots: 12,
-      ShareEntries: 32,
-      CounterBits: 3,
-      MovElim: 1'b1,
-      MemByp: 1'b0,
-      PcBits: 16,
-      HistBits: 16,
-      AddrBits: 16,
-      PayloadBits: 16,
-      PredBaseEntries: 1024,
-      PredTagEntries: 512,
-      PredTagBits: 8,
-      PredShortHist: 8,
-      PredLongHist: 16,
-      SdtEntries: 1024
-  };
-
-  localparam rmr_cfg_t RmrCfgMemByp = '{
-      Width: 6,
-      IntArchRegs: 32,
-      FpArchRegs: 32,
-      IntPhysRegs: 224,
-      FpPhysRegs: 192,
-      RobRows: 42,
-      Snapshots: 12,
-      ShareEntries: 32,
-      CounterBits: 3,
-      MovElim: 1'b0,
-      MemByp: 1'b1,
-      PcBits: 16,
-      HistBits: 16,
-      AddrBits: 16,
-      PayloadBits: 16,
-      PredBaseEntries: 1024,
-      PredTagEntries: 512,
-      PredTagBits: 8,
-      PredShortHist: 8,
-      PredLongHist: 16,
-      SdtEntries: 1024
-  };
+  localparam rmr_cfg_t RmrCfgPlain = rmr_with_features(RmrCfgDefault, 1'b0, 1'b0);
+  localparam rmr_cfg_t RmrCfgMovElim = rmr_with_features(RmrCfgDefault, 1'b1, 1'b0);
+  localparam rmr_cfg_t RmrCfgMemByp = rmr_with_features(RmrCfgDefault, 1'b0, 1'b1);
 
   // Small enough for the proofs, so the register fields of the formal build
   // use only their low bits.

@@ -432,7 +432,7 @@ module rmr_recovery
   endfunction
 
   assign in_reset = ~rst_ni;
-  assign one_action = $onehot0({restore_o, walk_cycle_o, copy_o});
+  assign one_action = 32'(restore_o) + 32'(walk_cycle_o) + 32'(copy_o) <= 1;
   assign walk_in_flight = row_age(walk_row_q, commit_row_i) < int'(rows_used_i);
   assign point_in_flight = row_age(accept_point.row, commit_row_i) < int'(rows_used_i);
   assign cut_fits = (cut_len_o <= CountBits'(W)) && (cut_len_o <= row_len(row_len_i, cut_row_o));
