@@ -67,10 +67,10 @@ per class, four rows, two snapshots, a four-entry buffer). The formal build
 uses only the low two bits of every architectural register field of an
 instruction. Widths written log2(n) below are rounded up.
 
-In this release the sharing buffer, move elimination and memory bypass are
-not built, so every build renames as the plain build does. The fields they
-drive (``move_elim``, ``byp_load`` and their events) are always zero. The
-known-issues list in this folder tracks them.
+Memory bypass is not built in this release, so ``byp_load`` and the bypass
+events are always zero in every build. Move elimination is built in the
+builds with ``MovElim`` set (default, movelim and formal). In the plain and
+membyp builds every move is renamed like any other µop.
 
 Register name space
 -------------------
@@ -459,7 +459,8 @@ commits.
 
 A commit accepted in cycle t releases, at the end of cycle t + 2, the old
 mapping of every committed µop with a destination, unless that mapping is
-p0. Releases are appended to their lists in slot order. The same cycle
+p0 or the register still has another live mapping (see Move elimination).
+Releases are appended to their lists in slot order. The same cycle
 updates the architectural map and each list's committed head, which is the
 list position just after the registers allocated by committed µops. The
 commit's row is free for renaming from cycle t + 1 when its last µop
@@ -583,7 +584,11 @@ accepted two cycles after the resolve.
 An exception copies the architectural map in the first cycle from t + 1 in
 which no commit is in C1 or C2 (``status_o.commit_busy`` low), and
 ``decode_ready_o`` is high again in the next cycle. That is t + 2 with no
-commit in flight, and t + 4 after a commit accepted in cycle t.
+commit in flight, and t + 4 after a commit accepted in cycle t. In builds
+with move elimination the copy is followed by a share walk, which spends one
+cycle on each row in flight at the copy whose group eliminated a move onto
+a register other than p0, youngest first, and ``decode_ready_o`` rises one
+cycle later for each such row.
 
 A point older than the recovery in progress retargets it. The new point is
 restored in the cycle after its acceptance, from a snapshot between it and
@@ -633,30 +638,121 @@ Requests that meet
    * - Resolve of a squashed branch
      - ignored, and allowed only until the squashing recovery ends
 
-Sharing rules for the coming features
--------------------------------------
+Move elimination
+----------------
 
-The sharing buffer, move elimination and memory bypass are not built in this
-release. The rules below are fixed now, because they change what the walk,
-the restore and commit must keep, and the tests in the test plan are written
-against them.
+In builds with ``MovElim`` an eligible move can be eliminated. Its
+destination is then mapped to the register its source reads, it takes no
+register from a free list, and it is dispatched with ``move_elim`` set and
+``rd.preg`` equal to the register of its source operand (``rs1`` or
+``rs2``). The µop needs no execution, and its sources are still given at
+dispatch. A move that is not eliminated is renamed like any other µop.
 
-- An entry counts, beside ``referenced`` and ``committed``, the sharers whose
-  share-making µop has committed (``retired``, 3 bits). Trim takes one from
-  ``committed``, ``referenced`` and ``retired`` (and from the snapshot
-  counters) only when ``retired`` and ``committed`` are both at least one. A
-  reference that belongs to a sharer still in flight can then never be
-  trimmed, so a later squash of that sharer always finds its reference.
-  Counting fewer retired sharers than there are is safe, so commit needs to
-  match only one committing sharer per row.
-- Every saturation hint is cleared in any cycle in which a trim, a restore or
-  a walk lowers the ``referenced`` counter of an entry that held the
-  saturated value. A hint cleared too early costs at most one replay.
+An eligible move is a µop that the decoder marks as a move (see Instruction
+classes) and that has a destination. A move whose source register is p0 is
+always eliminated and needs no buffer entry.
+
+Any other eliminated move makes a share of its source register P, counted
+in the sharing buffer. The buffer has ``ShareEntries`` entries, each tagged
+by class and register number, with three counters of ``CounterBits`` bits:
+
+- ``referenced`` counts the shares of P made by µops not squashed. It is
+  speculative, and snapshots keep it.
+- ``committed`` counts the committed µops that overwrote a mapping of P.
+- ``retired`` counts shares of P whose µop has committed.
+
+A register without an entry has one live mapping. With an entry it has
+``referenced`` + 1 − ``committed``. A mapping is live from the µop that
+makes it (allocation, share or reset) until the commit of the µop that
+overwrites it, or until the µop that made it is squashed.
+
+Rules of the buffer
+~~~~~~~~~~~~~~~~~~~
+
+- **Share.** A group's shares are offered to the buffer in R2, in the cycle
+  the group completes renaming. Shares of a register with an entry add to its
+  ``referenced``. Shares of a register without one (a register allocated in
+  the same group included) take the lowest free entry, with ``referenced``
+  equal to the number of shares and the other counters zero. Only entries
+  free at the start of the cycle can be taken.
+- **Limits.** ``referenced`` never exceeds 2\ :sup:`CounterBits` − 1 (7).
+  The buffer declines, in slot order, the shares of an entry past that
+  limit, and the shares of every register past the number of free entries,
+  counting registers in the slot order of their first share.
+- **Commit.** Each committed µop whose old mapping names a register with an
+  entry adds one to ``committed``. When the new ``committed`` exceeds
+  ``referenced`` (compared with one more bit, because one row can add six),
+  the entry is freed and the register released, by the youngest such µop of
+  the commit. The test reads ``referenced`` as it stands at the start of the
+  cycle. A µop with no entry for its old register releases it. The oldest
+  committed µop of a commit that made a share adds one to its entry's
+  ``retired``.
+- **Trim.** In a cycle with no snapshot capture and no recovery, the lowest
+  entry with ``committed`` and ``retired`` both at least one, and named by no
+  share, walk, commit or retire request of that cycle, loses one from each of
+  its three counters and from ``referenced`` in every snapshot that holds it.
+  An entry trimmed to ``referenced`` zero is freed. Trim keeps every
+  difference the other rules read, and lets a register that is moved again
+  and again stay below the limit.
+- **Recovery.** A restore gives every entry the ``referenced`` of the
+  snapshot (an entry the snapshot does not hold gets zero). The walk takes
+  one from ``referenced`` for each squashed share it undoes. An entry left
+  with ``referenced`` zero and ``committed`` zero is freed. An entry whose
+  ``committed`` exceeds its new ``referenced`` has no live mapping. Its
+  register is released in a later cycle through a release lane that commit
+  leaves idle. With move elimination alone this cannot happen, because the
+  mapping a squashed share read is overwritten only by a younger µop, which
+  is squashed too.
+- **Same cycle.** Every other combination of share, commit, retire, walk,
+  restore and trim on one entry in one cycle takes effect from all sources
+  together.
+
+Decline, pre-decline and replay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A group whose offered shares are all accepted completes with them. If any
+share is declined, the group makes no change in that cycle and completes
+in the next cycle at the earliest, with each declined move renamed as an
+ordinary µop. Registers for the group are then assigned in slot order from
+the same list position, and every accepted share keeps the source register
+of its first offer. A decline therefore costs one cycle. A replay is never
+declined, because between the two cycles entries can only be freed and
+counters only lowered.
+
+To avoid repeated declines, a move is renamed as an ordinary µop without
+an offer (pre-declined) in either case below. Both are decided in the cycle
+the group moves from R1 to R2.
+
+- Its source was read from the map (not written by an older µop of its
+  group or of the group then completing R2), and that mapping carries a
+  saturation hint. A hint is set on the source mapping of a move declined
+  for the counter limit, and cleared when the mapping is rewritten by a
+  rename, a restore, a walk or an exception. Every hint is also cleared in a
+  cycle in which a trim, restore or walk lowers a ``referenced`` that was at
+  the limit.
+- It is the k-th move of its group, in slot order, not pre-declined by a
+  hint, and Q + k exceeds F. F is the number of free entries at the start of
+  the cycle and Q the number of shares offered in that cycle by the group
+  completing R2.
+
+The pre-decline and the trim depend on the cycle in which commits, stalls
+and recoveries fall, so the outcome of each move is given by ``move_elim``.
+A model follows it and checks the rules it can see: an eliminated move
+takes its source's register, a register never has more than
+2\ :sup:`CounterBits` live mappings, at most ``ShareEntries`` registers have
+more than one, and a register is released exactly when its last live
+mapping ends by a commit.
+
+The log keeps a share flag per slot, so that the walk, the exception share
+walk and commit find the entry again. ``status_o.share_used`` counts the
+entries in use at the start of the cycle.
 
 Events and status
 -----------------
 
-``event_o`` gives counts for the current cycle. All are zero in reset.
+``event_o`` is registered. It gives in cycle n + 1 the counts of cycle n,
+the cycle in which the group completes renaming or the recovery step takes
+place. All are zero in reset and in the first cycle after it.
 
 .. list-table::
    :header-rows: 1

@@ -29,6 +29,18 @@ module rmr_commit_map
   output logic [W-1:0][PregBits-1:0]               fp_release_preg_o,
   output logic [CountBits-1:0]                     fp_commit_pops_o,
 
+  output logic [W-1:0]                             share_commit_valid_o,
+  output logic [W-1:0]                             share_commit_fp_o,
+  output logic [W-1:0][PregBits-1:0]               share_commit_preg_o,
+  input  logic [W-1:0]                             share_commit_release_i,
+  output logic                                     share_retire_valid_o,
+  output logic                                     share_retire_fp_o,
+  output logic [PregBits-1:0]                      share_retire_preg_o,
+  input  logic                                     zombie_valid_i,
+  input  logic                                     zombie_fp_i,
+  input  logic [PregBits-1:0]                      zombie_preg_i,
+  output logic                                     zombie_taken_o,
+
   output logic [Cfg.IntArchRegs-1:0][PregBits-1:0] int_map_o,
   output logic [Cfg.FpArchRegs-1:0][PregBits-1:0]  fp_map_o,
   output logic                                     busy_o
@@ -215,5 +227,13 @@ module rmr_commit_map
                           : c2_entry_q[slot].rd != '0
                             && {1'b0, c2_entry_q[slot].rd} < (ArchBits + 1)'(IntArch)));
   end
+
+  assign share_commit_valid_o = '0;
+  assign share_commit_fp_o    = '0;
+  assign share_commit_preg_o  = '0;
+  assign share_retire_valid_o = 1'b0;
+  assign share_retire_fp_o    = 1'b0;
+  assign share_retire_preg_o  = '0;
+  assign zombie_taken_o       = 1'b0;
 
 endmodule

@@ -16,6 +16,12 @@ module rmr_map_table
   input  logic [Ports-1:0]                       read_fp_i,
   input  logic [Ports-1:0][ArchBits-1:0]         read_arch_i,
   output logic [Ports-1:0][PregBits-1:0]         read_preg_o,
+  output logic [Ports-1:0]                       read_hint_o,
+
+  input  logic [W-1:0]                           hint_set_valid_i,
+  input  logic [W-1:0]                           hint_set_fp_i,
+  input  logic [W-1:0][ArchBits-1:0]             hint_set_arch_i,
+  input  logic                                   hint_clear_i,
 
   input  logic [W-1:0]                           write_valid_i,
   input  logic [W-1:0]                           write_fp_i,
@@ -281,5 +287,7 @@ module rmr_map_table
     !restore_i || snap_written_q[restore_id_i])
   else $error("restore of snapshot %0d before any capture", restore_id_i);
 `endif
+
+  assign read_hint_o = '0;
 
 endmodule

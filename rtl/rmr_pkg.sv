@@ -155,6 +155,15 @@ package rmr_pkg;
     return rmr_bits(cfg.ShareEntries + 1);
   endfunction
 
+  function automatic int unsigned rmr_entry_bits(rmr_cfg_t cfg);
+    return rmr_bits(cfg.ShareEntries);
+  endfunction
+
+  // The sharing buffer exists when either feature makes shares.
+  function automatic bit rmr_sharing(rmr_cfg_t cfg);
+    return cfg.MovElim | cfg.MemByp;
+  endfunction
+
   // SHARED ENCODINGS
   typedef enum logic [2:0] {
     RmrMemNone       = 3'd0,

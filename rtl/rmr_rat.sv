@@ -140,6 +140,7 @@ module rmr_rat
   localparam int unsigned IntArch = Cfg.IntArchRegs;
   localparam int unsigned FpArch = Cfg.FpArchRegs;
   localparam int unsigned Ports = 4 * W;
+  localparam bit Sharing = rmr_sharing(Cfg);
 
   // INTERNAL TYPES
   typedef struct packed {
@@ -167,6 +168,7 @@ module rmr_rat
     logic                rd_fp;
     logic [ArchBits-1:0] rd;
     logic                alloc;     // took a register from its free list
+    logic                share;     // shares new_preg through a buffer entry
     logic [PregBits-1:0] new_preg;
     logic [PregBits-1:0] old_preg;
   } log_entry_t;
@@ -178,6 +180,11 @@ module rmr_rat
   logic        [        Ports-1:0]                map_read_fp;
   logic        [        Ports-1:0][ ArchBits-1:0] map_read_arch;
   logic        [        Ports-1:0][ PregBits-1:0] map_read_preg;
+  logic        [        Ports-1:0]                map_read_hint;
+  logic        [            W-1:0]                hint_set_valid;
+  logic        [            W-1:0]                hint_set_fp;
+  logic        [            W-1:0][ ArchBits-1:0] hint_set_arch;
+  logic                                           hint_clear;
   logic        [            W-1:0]                map_write_valid;
   logic        [            W-1:0]                map_write_fp;
   logic        [            W-1:0][ ArchBits-1:0] map_write_arch;
@@ -239,6 +246,31 @@ module rmr_rat
   logic        [    CountBits-1:0]                fp_return;
   logic                                           rec_copy;
   logic                                           rec_walk_cycle;
+  logic        [            W-1:0]                unshare_valid;
+  logic        [            W-1:0]                unshare_fp;
+  logic        [            W-1:0][ PregBits-1:0] unshare_preg;
+  logic        [  Cfg.RobRows-1:0]                row_share;
+
+  logic        [            W-1:0]                share_valid;
+  logic        [            W-1:0]                share_fp;
+  logic        [            W-1:0][ PregBits-1:0] share_preg;
+  logic        [            W-1:0]                share_new;
+  logic        [            W-1:0]                share_decline;
+  logic        [            W-1:0]                share_saturated;
+  logic                                           share_apply;
+  logic        [ShareCountBits-1:0]               share_free_entries;
+  logic                                           trim;
+  logic        [            W-1:0]                share_commit_valid;
+  logic        [            W-1:0]                share_commit_fp;
+  logic        [            W-1:0][ PregBits-1:0] share_commit_preg;
+  logic        [            W-1:0]                share_commit_release;
+  logic                                           share_retire_valid;
+  logic                                           share_retire_fp;
+  logic        [     PregBits-1:0]                share_retire_preg;
+  logic                                           zombie_valid;
+  logic                                           zombie_fp;
+  logic        [     PregBits-1:0]                zombie_preg;
+  logic                                           zombie_taken;
 
   // FRONT OF THE PIPELINE
   rmr_group_decode #(
@@ -271,10 +303,23 @@ module rmr_rat
       .map_read_fp_o      (map_read_fp),
       .map_read_arch_o    (map_read_arch),
       .map_read_preg_i    (map_read_preg),
+      .map_read_hint_i    (map_read_hint),
       .map_write_valid_o  (map_write_valid),
       .map_write_fp_o     (map_write_fp),
       .map_write_arch_o   (map_write_arch),
       .map_write_preg_o   (map_write_preg),
+      .hint_set_valid_o   (hint_set_valid),
+      .hint_set_fp_o      (hint_set_fp),
+      .hint_set_arch_o    (hint_set_arch),
+      .share_valid_o      (share_valid),
+      .share_fp_o         (share_fp),
+      .share_preg_o       (share_preg),
+      .share_new_o        (share_new),
+      .share_decline_i    (share_decline),
+      .share_saturated_i  (share_saturated),
+      .share_apply_o      (share_apply),
+      .share_free_entries_i(share_free_entries),
+      .trim_i             (trim),
       .int_window_i       (int_window),
       .int_window_count_i (int_window_count),
       .int_pops_o         (int_pops),
@@ -308,6 +353,11 @@ module rmr_rat
       .read_fp_i     (map_read_fp),
       .read_arch_i   (map_read_arch),
       .read_preg_o   (map_read_preg),
+      .read_hint_o   (map_read_hint),
+      .hint_set_valid_i(hint_set_valid),
+      .hint_set_fp_i (hint_set_fp),
+      .hint_set_arch_i(hint_set_arch),
+      .hint_clear_i  (hint_clear),
       .write_valid_i (map_write_valid),
       .write_fp_i    (map_write_fp),
       .write_arch_i  (map_write_arch),
@@ -397,6 +447,7 @@ module rmr_rat
       .walk_row_i    (walk_row),
       .walk_entry_o  (walk_entry),
       .row_len_o     (row_len),
+      .row_share_o   (row_share),
       .cut_i         (cut),
       .cut_row_i     (cut_row),
       .cut_len_i     (cut_len)
@@ -423,6 +474,17 @@ module rmr_rat
       .fp_release_valid_o (fp_release_valid),
       .fp_release_preg_o  (fp_release_preg),
       .fp_commit_pops_o   (fp_commit_pops),
+      .share_commit_valid_o(share_commit_valid),
+      .share_commit_fp_o  (share_commit_fp),
+      .share_commit_preg_o(share_commit_preg),
+      .share_commit_release_i(share_commit_release),
+      .share_retire_valid_o(share_retire_valid),
+      .share_retire_fp_o  (share_retire_fp),
+      .share_retire_preg_o(share_retire_preg),
+      .zombie_valid_i     (zombie_valid),
+      .zombie_fp_i        (zombie_fp),
+      .zombie_preg_i      (zombie_preg),
+      .zombie_taken_o     (zombie_taken),
       .int_map_o          (commit_int_map),
       .fp_map_o           (commit_fp_map),
       .busy_o             (commit_busy)
@@ -456,6 +518,7 @@ module rmr_rat
       .walk_row_o     (walk_row),
       .walk_entry_i   (walk_entry),
       .row_len_i      (row_len),
+      .row_share_i    (row_share),
       .kill_o         (rec_kill),
       .busy_o         (rec_busy),
       .busy_next_o    (rec_busy_next),
@@ -467,6 +530,9 @@ module rmr_rat
       .undo_preg_o    (undo_preg),
       .int_return_o   (int_return),
       .fp_return_o    (fp_return),
+      .unshare_valid_o(unshare_valid),
+      .unshare_fp_o   (unshare_fp),
+      .unshare_preg_o (unshare_preg),
       .copy_o         (rec_copy),
       .cut_o          (cut),
       .cut_row_o      (cut_row),
@@ -474,13 +540,62 @@ module rmr_rat
       .walk_cycle_o   (rec_walk_cycle)
   );
 
+  // SHARING
+  if (Sharing) begin : gen_share
+    rmr_share_buffer #(
+        .Cfg(Cfg)
+    ) u_share_buffer (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .share_valid_i    (share_valid),
+        .share_fp_i       (share_fp),
+        .share_preg_i     (share_preg),
+        .share_new_i      (share_new),
+        .share_decline_o  (share_decline),
+        .share_saturated_o(share_saturated),
+        .share_apply_i    (share_apply),
+        .unshare_valid_i  (unshare_valid),
+        .unshare_fp_i     (unshare_fp),
+        .unshare_preg_i   (unshare_preg),
+        .commit_valid_i   (share_commit_valid),
+        .commit_fp_i      (share_commit_fp),
+        .commit_preg_i    (share_commit_preg),
+        .commit_release_o (share_commit_release),
+        .retire_valid_i   (share_retire_valid),
+        .retire_fp_i      (share_retire_fp),
+        .retire_preg_i    (share_retire_preg),
+        .zombie_valid_o   (zombie_valid),
+        .zombie_fp_o      (zombie_fp),
+        .zombie_preg_o    (zombie_preg),
+        .zombie_taken_i   (zombie_taken),
+        .snap_capture_i   (snap_capture),
+        .snap_id_i        (snap_capture_id),
+        .restore_i        (rec_restore),
+        .restore_id_i     (rec_restore_id),
+        .recovering_i     (rec_busy | rec_kill),
+        .hint_clear_o     (hint_clear),
+        .free_entries_o   (share_free_entries),
+        .trim_o           (trim)
+    );
+  end else begin : gen_no_share
+    assign share_decline        = '0;
+    assign share_saturated      = '0;
+    assign share_commit_release = '1;
+    assign zombie_valid         = 1'b0;
+    assign zombie_fp            = 1'b0;
+    assign zombie_preg          = '0;
+    assign hint_clear           = 1'b0;
+    assign share_free_entries   = '0;
+    assign trim                 = 1'b0;
+  end
+
   // STATUS
   always_comb begin
     status_o             = '0;
     status_o.int_free    = int_free_count;
     status_o.fp_free     = fp_free_count;
     status_o.rows_used   = rows_used;
-    status_o.share_used  = '0;
+    status_o.share_used  = Sharing ? ShareCountBits'(Cfg.ShareEntries) - share_free_entries : '0;
     status_o.recovering  = rec_busy;
     status_o.commit_busy = commit_busy;
   end

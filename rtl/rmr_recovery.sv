@@ -40,6 +40,7 @@ module rmr_recovery
   output logic [RowBits-1:0]         walk_row_o,
   input  log_entry_t [W-1:0]         walk_entry_i,
   input  logic [Cfg.RobRows-1:0][CountBits-1:0] row_len_i,
+  input  logic [Cfg.RobRows-1:0]     row_share_i,
 
   output logic                       kill_o,
   output logic                       busy_o,
@@ -52,6 +53,9 @@ module rmr_recovery
   output logic [W-1:0][PregBits-1:0] undo_preg_o,
   output logic [CountBits-1:0]       int_return_o,
   output logic [CountBits-1:0]       fp_return_o,
+  output logic [W-1:0]               unshare_valid_o,
+  output logic [W-1:0]               unshare_fp_o,
+  output logic [W-1:0][PregBits-1:0] unshare_preg_o,
   output logic                       copy_o,
   output logic                       cut_o,
   output logic [RowBits-1:0]         cut_row_o,
@@ -496,5 +500,9 @@ module rmr_recovery
         |-> int'(resolve_req_i[l].snap_id) < Snaps);
     end
   end
+
+  assign unshare_valid_o = '0;
+  assign unshare_fp_o    = '0;
+  assign unshare_preg_o  = '0;
 
 endmodule

@@ -30,6 +30,7 @@ module rmr_rename_log
   input  logic [RowBits-1:0]      walk_row_i,
   output log_entry_t [W-1:0]      walk_entry_o,
   output logic [Cfg.RobRows-1:0][CountBits-1:0] row_len_o,
+  output logic [Cfg.RobRows-1:0]  row_share_o,
 
   input  logic                    cut_i,
   input  logic [RowBits-1:0]      cut_row_i,
@@ -217,5 +218,7 @@ module rmr_rename_log
   a_empty_cut_at_row_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(cut_i && !cut_keeps && cut_row_i == commit_row_q) || commit_slot_q == '0);
+
+  assign row_share_o = '0;
 
 endmodule

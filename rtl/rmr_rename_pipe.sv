@@ -15,7 +15,8 @@ module rmr_rename_pipe
   localparam int unsigned RowBits   = rmr_row_bits(Cfg),
   localparam int unsigned SlotBits  = rmr_slot_bits(Cfg),
   localparam int unsigned CountBits = rmr_count_bits(Cfg),
-  localparam int unsigned SnapBits  = rmr_snap_bits(Cfg)
+  localparam int unsigned SnapBits  = rmr_snap_bits(Cfg),
+  localparam int unsigned ShareCountBits = rmr_share_count_bits(Cfg)
 ) (
   input  logic                           clk_i,
   input  logic                           rst_ni,
@@ -34,10 +35,24 @@ module rmr_rename_pipe
   output logic [Ports-1:0]               map_read_fp_o,
   output logic [Ports-1:0][ArchBits-1:0] map_read_arch_o,
   input  logic [Ports-1:0][PregBits-1:0] map_read_preg_i,
+  input  logic [Ports-1:0]               map_read_hint_i,
   output logic [W-1:0]                   map_write_valid_o,
   output logic [W-1:0]                   map_write_fp_o,
   output logic [W-1:0][ArchBits-1:0]     map_write_arch_o,
   output logic [W-1:0][PregBits-1:0]     map_write_preg_o,
+  output logic [W-1:0]                   hint_set_valid_o,
+  output logic [W-1:0]                   hint_set_fp_o,
+  output logic [W-1:0][ArchBits-1:0]     hint_set_arch_o,
+
+  output logic [W-1:0]                   share_valid_o,
+  output logic [W-1:0]                   share_fp_o,
+  output logic [W-1:0][PregBits-1:0]     share_preg_o,
+  output logic [W-1:0]                   share_new_o,
+  input  logic [W-1:0]                   share_decline_i,
+  input  logic [W-1:0]                   share_saturated_i,
+  output logic                           share_apply_o,
+  input  logic [ShareCountBits-1:0]      share_free_entries_i,
+  input  logic                           trim_i,
 
   input  logic [W-1:0][PregBits-1:0]     int_window_i,
   input  logic [CountBits-1:0]           int_window_count_i,
@@ -505,6 +520,15 @@ module rmr_rename_pipe
     event_o.stall_dispatch   = r2_valid_q & dispatch_blocked;
     event_o.stall_recovery   = rec_busy_i;
   end
+
+    assign hint_set_valid_o = '0;
+  assign hint_set_fp_o    = '0;
+  assign hint_set_arch_o  = '0;
+  assign share_valid_o    = '0;
+  assign share_fp_o       = '0;
+  assign share_preg_o     = '0;
+  assign share_new_o      = '0;
+  assign share_apply_o    = 1'b0;
 
   // ASSERTIONS
   a_handshake_known :
