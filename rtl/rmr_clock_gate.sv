@@ -6,6 +6,15 @@ module rmr_clock_gate (
     output logic clk_o
 );
 
+`ifdef RMR_CLOCK_GATE_CELL
+  // Integrated clock gate of the library, named by synthesis (ASAP7 pin names)
+  `RMR_CLOCK_GATE_CELL u_cell (
+      .CLK (clk_i),
+      .ENA (enable_i),
+      .SE  (test_enable_i),
+      .GCLK(clk_o)
+  );
+`else
   logic enable_latched;
 
   // Transparent while the clock is low, so the enable settles before the rising edge.
@@ -16,5 +25,6 @@ module rmr_clock_gate (
   end
 
   assign clk_o = clk_i & enable_latched;
+`endif
 
 endmodule

@@ -2,47 +2,47 @@
 module rmr_map_table
   import rmr_pkg::*;
 #(
-  parameter rmr_cfg_t Cfg = RmrCfgDefault,
-  localparam int unsigned W        = Cfg.Width,
-  localparam int unsigned Ports    = 4 * W,
-  localparam int unsigned PregBits = rmr_preg_bits(Cfg),
-  localparam int unsigned ArchBits = rmr_arch_bits(Cfg),
-  localparam int unsigned SlotBits = rmr_slot_bits(Cfg),
-  localparam int unsigned SnapBits = rmr_snap_bits(Cfg)
+    parameter  rmr_cfg_t    Cfg      = RmrCfgDefault,
+    localparam int unsigned W        = Cfg.Width,
+    localparam int unsigned Ports    = 4 * W,
+    localparam int unsigned PregBits = rmr_preg_bits(Cfg),
+    localparam int unsigned ArchBits = rmr_arch_bits(Cfg),
+    localparam int unsigned SlotBits = rmr_slot_bits(Cfg),
+    localparam int unsigned SnapBits = rmr_snap_bits(Cfg)
 ) (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic [Ports-1:0]                       read_fp_i,
-  input  logic [Ports-1:0][ArchBits-1:0]         read_arch_i,
-  output logic [Ports-1:0][PregBits-1:0]         read_preg_o,
-  output logic [Ports-1:0]                       read_hint_o,
+    input  logic [Ports-1:0]               read_fp_i,
+    input  logic [Ports-1:0][ArchBits-1:0] read_arch_i,
+    output logic [Ports-1:0][PregBits-1:0] read_preg_o,
+    output logic [Ports-1:0]               read_hint_o,
 
-  input  logic [W-1:0]                           hint_set_valid_i,
-  input  logic [W-1:0]                           hint_set_fp_i,
-  input  logic [W-1:0][ArchBits-1:0]             hint_set_arch_i,
-  input  logic                                   hint_clear_i,
+    input logic [W-1:0]               hint_set_valid_i,
+    input logic [W-1:0]               hint_set_fp_i,
+    input logic [W-1:0][ArchBits-1:0] hint_set_arch_i,
+    input logic                       hint_clear_i,
 
-  input  logic [W-1:0]                           write_valid_i,
-  input  logic [W-1:0]                           write_fp_i,
-  input  logic [W-1:0][ArchBits-1:0]             write_arch_i,
-  input  logic [W-1:0][PregBits-1:0]             write_preg_i,
+    input logic [W-1:0]               write_valid_i,
+    input logic [W-1:0]               write_fp_i,
+    input logic [W-1:0][ArchBits-1:0] write_arch_i,
+    input logic [W-1:0][PregBits-1:0] write_preg_i,
 
-  input  logic                                   snap_capture_i,
-  input  logic [SnapBits-1:0]                    snap_id_i,
-  input  logic [SlotBits-1:0]                    snap_slot_i,
+    input logic                snap_capture_i,
+    input logic [SnapBits-1:0] snap_id_i,
+    input logic [SlotBits-1:0] snap_slot_i,
 
-  input  logic                                   restore_i,
-  input  logic [SnapBits-1:0]                    restore_id_i,
+    input logic                restore_i,
+    input logic [SnapBits-1:0] restore_id_i,
 
-  input  logic [W-1:0]                           undo_valid_i,
-  input  logic [W-1:0]                           undo_fp_i,
-  input  logic [W-1:0][ArchBits-1:0]             undo_arch_i,
-  input  logic [W-1:0][PregBits-1:0]             undo_preg_i,
+    input logic [W-1:0]               undo_valid_i,
+    input logic [W-1:0]               undo_fp_i,
+    input logic [W-1:0][ArchBits-1:0] undo_arch_i,
+    input logic [W-1:0][PregBits-1:0] undo_preg_i,
 
-  input  logic                                   copy_i,
-  input  logic [Cfg.IntArchRegs-1:0][PregBits-1:0] commit_int_i,
-  input  logic [Cfg.FpArchRegs-1:0][PregBits-1:0]  commit_fp_i
+    input logic                                     copy_i,
+    input logic [Cfg.IntArchRegs-1:0][PregBits-1:0] commit_int_i,
+    input logic [ Cfg.FpArchRegs-1:0][PregBits-1:0] commit_fp_i
 );
 
   localparam int unsigned IntArch = Cfg.IntArchRegs;
@@ -97,8 +97,8 @@ module rmr_map_table
   int_map_t int_map_d;
   fp_map_t fp_map_q;
   fp_map_t fp_map_d;
-  int_map_t [Snapshots-1:0] snap_int_q;
-  fp_map_t [Snapshots-1:0] snap_fp_q;
+  int_map_t [Snapshots-1:0] snap_int;
+  fp_map_t [Snapshots-1:0] snap_fp;
   int_map_t int_capture;
   fp_map_t fp_capture;
 
@@ -154,8 +154,8 @@ module rmr_map_table
     restore_fp  = '0;
     for (int s = 0; s < Snapshots; s++) begin
       if (restore_id_i == SnapBits'(s)) begin
-        restore_int = snap_int_q[s];
-        restore_fp  = snap_fp_q[s];
+        restore_int = snap_int[s];
+        restore_fp  = snap_fp[s];
       end
     end
   end
@@ -201,6 +201,69 @@ module rmr_map_table
     end
   end
 
+  // SATURATION HINTS
+  // A hint set in a cycle of hint_clear_i stays, because the buffer never lowers the counter of
+  // an entry that a share request names in that cycle. Every rewrite of the mapping wins.
+  if (Cfg.MovElim) begin : gen_hint
+    logic [ IntArch-1:1] int_hint_q;
+    logic [ IntArch-1:1] int_hint_d;
+    logic [  FpArch-1:0] fp_hint_q;
+    logic [  FpArch-1:0] fp_hint_d;
+    logic [ArchSpan-1:0] int_hint_view;
+    logic [ArchSpan-1:0] fp_hint_view;
+
+    always_comb begin
+      for (int n = 1; n < IntArch; n++) begin
+        int_hint_d[n] = int_hint_q[n] && !hint_clear_i;
+        for (int j = 0; j < W; j++) begin
+          if (hint_set_valid_i[j] && !hint_set_fp_i[j] && hint_set_arch_i[j] == ArchBits'(n)) begin
+            int_hint_d[n] = 1'b1;
+          end
+        end
+        if (|int_write_hit[n] || |int_undo_hit[n] || restore_i || copy_i) begin
+          int_hint_d[n] = 1'b0;
+        end
+      end
+      for (int n = 0; n < FpArch; n++) begin
+        fp_hint_d[n] = fp_hint_q[n] && !hint_clear_i;
+        for (int j = 0; j < W; j++) begin
+          if (hint_set_valid_i[j] && hint_set_fp_i[j] && hint_set_arch_i[j] == ArchBits'(n)) begin
+            fp_hint_d[n] = 1'b1;
+          end
+        end
+        if (|fp_write_hit[n] || |fp_undo_hit[n] || restore_i || copy_i) begin
+          fp_hint_d[n] = 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        int_hint_q <= '0;
+        fp_hint_q  <= '0;
+      end else begin
+        int_hint_q <= int_hint_d;
+        fp_hint_q  <= fp_hint_d;
+      end
+    end
+
+    // Reads see the hints as they stand, like the mapping reads.
+    always_comb begin
+      int_hint_view = '0;
+      fp_hint_view = '0;
+      int_hint_view[IntArch-1:1] = int_hint_q;
+      fp_hint_view[FpArch-1:0] = fp_hint_q;
+      for (int p = 0; p < Ports; p++) begin
+        read_hint_o[p] = read_fp_i[p] ? fp_hint_view[read_arch_i[p]] : int_hint_view[read_arch_i[p]];
+      end
+    end
+  end else begin : gen_no_hint
+    logic unused_hint;
+
+    assign read_hint_o = '0;
+    assign unused_hint = ^{hint_set_valid_i, hint_set_fp_i, hint_set_arch_i, hint_clear_i};
+  end
+
   // Unused x0 entry of the architectural map
   logic unused_commit_x0;
   assign unused_commit_x0 = ^commit_int_i[0];
@@ -216,14 +279,31 @@ module rmr_map_table
     end
   end
 
-  // Snapshot contents are data with no reset. A restore never reads one before its capture.
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < Snapshots; s++) begin
-      if (snap_capture_i && snap_id_i == SnapBits'(s)) begin
-        snap_int_q[s] <= int_capture;
-        snap_fp_q[s]  <= fp_capture;
-      end
+  // SNAPSHOT STORAGE
+  // Each snapshot loads on its own gated clock, so its flops need no hold select. The contents
+  // are data with no reset, and a restore never reads one before its capture.
+  for (genvar s = 0; s < Snapshots; s++) begin : gen_snap
+    logic capture;
+    logic snap_clk;
+    int_map_t snap_int_q;
+    fp_map_t snap_fp_q;
+
+    assign capture = snap_capture_i && snap_id_i == SnapBits'(s);
+
+    rmr_clock_gate u_clock_gate (
+        .clk_i        (clk_i),
+        .enable_i     (capture),
+        .test_enable_i(1'b0),
+        .clk_o        (snap_clk)
+    );
+
+    always_ff @(posedge snap_clk) begin
+      snap_int_q <= int_capture;
+      snap_fp_q  <= fp_capture;
     end
+
+    assign snap_int[s] = snap_int_q;
+    assign snap_fp[s]  = snap_fp_q;
   end
 
   // ASSERTIONS
@@ -270,6 +350,45 @@ module rmr_map_table
     else $error("slot %0d undoes a register the map lacks", j);
   end
 
+  // Hints are set by a declined share, so the pipeline is busy and no recovery step runs.
+  a_hint_set_not_in_recovery :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(|hint_set_valid_i) || !(restore_i || undoing || copy_i))
+  else $error("hint set during a restore, walk or copy");
+
+  for (genvar j = 0; j < W; j++) begin : gen_hint_checks
+    a_hint_set_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !hint_set_valid_i[j] || (hint_set_fp_i[j] ? int'(hint_set_arch_i[j]) < FpArch
+                                                : hint_set_arch_i[j] != '0 && int'(hint_set_arch_i[j]) < IntArch))
+    else $error("slot %0d sets the hint of a register the map lacks", j);
+  end
+
+  if (Cfg.MovElim) begin : gen_hint_assertions
+    a_hint_cleared_by_recovery :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restore_i || copy_i |=> gen_hint.int_hint_q == '0 && gen_hint.fp_hint_q == '0)
+    else $error("a hint survives a restore or copy");
+
+    for (genvar n = 1; n < IntArch; n++) begin : gen_int_entry
+      a_hint_cleared_by_rewrite :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        |int_write_hit[n] || |int_undo_hit[n] |=> !gen_hint.int_hint_q[n])
+      else $error("x%0d was rewritten and kept its hint", n);
+    end
+
+    for (genvar n = 0; n < FpArch; n++) begin : gen_fp_entry
+      a_hint_cleared_by_rewrite :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        |fp_write_hit[n] || |fp_undo_hit[n] |=> !gen_hint.fp_hint_q[n])
+      else $error("f%0d was rewritten and kept its hint", n);
+    end
+  end else begin : gen_no_hint_assertions
+    a_no_hint_set :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hint_set_valid_i == '0)
+    else $error("hint set in a build without move elimination");
+  end
+
 `ifndef SYNTHESIS
   // Snapshot contents are not reset, so track which ones hold a capture.
   logic [Snapshots-1:0] snap_written_q;
@@ -287,7 +406,5 @@ module rmr_map_table
     !restore_i || snap_written_q[restore_id_i])
   else $error("restore of snapshot %0d before any capture", restore_id_i);
 `endif
-
-  assign read_hint_o = '0;
 
 endmodule
