@@ -11,7 +11,7 @@ if {[llength $argv] % 2 != 0} {
   fail "arguments must be key value pairs"
 }
 set arg [dict create {*}$argv]
-foreach key {top params files sdc groups libs dont_use reset threads out} {
+foreach key {top params files sdc groups libs dont_use clock_gate reset threads out} {
   if {![dict exists $arg $key]} {
     fail "missing argument $key"
   }
@@ -29,6 +29,13 @@ foreach lib [dict get $arg libs] {
 set_dont_use [dict get $arg dont_use]
 set_thread_count [dict get $arg threads]
 
+# The clock gate cell is placed by rmr_clock_gate under the define below, so the
+# bar on inferred gates in dont_use leaves it alone.
+set clock_gate [dict get $arg clock_gate]
+if {[llength [get_lib_cells -quiet $clock_gate]] != 1} {
+  fail "clock gate cell $clock_gate is not in the libraries"
+}
+
 # DESIGN
 set sources {}
 set list_file [open [dict get $arg files]]
@@ -40,7 +47,7 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
-set read_options [list -top [dict get $arg top] -ignore_assertions]
+set read_options [list -top [dict get $arg top] -ignore_assertions -define RMR_CLOCK_GATE_CELL=$clock_gate]
 foreach param [dict get $arg params] {
   lappend read_options -parameter $param
 }
@@ -129,6 +136,56 @@ if {[llength $estimate] == 0} {
 }
 figure estimate {*}$estimate
 
+# ENDPOINT REPORTS
+# A report in the end format names its endpoints one a line, or says that it found none.
+proc endpoints {file_name} {
+  set found {}
+  set none 0
+  set report_file [open $file_name]
+  foreach line [split [read $report_file] "\n"] {
+    if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$} $line -> endpoint slack startpoint]} {
+      lappend found [list $slack $startpoint $endpoint]
+    } elseif {$line eq "no path is found"} {
+      set none 1
+    } elseif {$line ne ""} {
+      fail "unexpected line in $file_name: $line"
+    }
+  }
+  close $report_file
+  if {[llength $found] == 0 && !$none} {
+    fail "$file_name names no endpoint and does not say that none was found"
+  }
+  return $found
+}
+
+# CLOCK GATES
+# The enable of each gate has the setup check of the cell against the rising clock. The
+# test pins are tied, so the enables are the only timed inputs of the gates.
+set gates [get_cells -quiet -filter "ref_name == $clock_gate" *]
+figure clock_gates [llength $gates] $clock_gate
+if {[llength $gates] > 0} {
+  set gate_inputs [get_pins -quiet -of_objects $gates -filter "direction == input"]
+  report_checks -to $gate_inputs -path_count [llength $gates] -format end > $out/clock_gates.rpt
+  set checks [endpoints $out/clock_gates.rpt]
+  if {[llength $checks] != [llength $gates]} {
+    fail "[llength $checks] clock-gating checks are timed for [llength $gates] gates"
+  }
+  foreach check $checks {
+    figure gate_check {*}$check
+  }
+  report_checks -to $gate_inputs > $out/paths/clock_gate.rpt
+}
+
+# PORT TO PORT
+# Every path from an input to an output without a flop, one line per output bit.
+set outputs [get_ports -quiet -filter "direction == output" *]
+report_checks -from [all_inputs] -to $outputs -path_count [llength $outputs] -format end > $out/port_to_port.rpt
+set feedthroughs [endpoints $out/port_to_port.rpt]
+figure port_to_port [llength $feedthroughs]
+foreach path $feedthroughs {
+  figure feedthrough {*}$path
+}
+
 # PATH GROUPS
 # A pattern with a slash names registers by their full name, else top-level ports.
 proc points {patterns} {
@@ -201,6 +258,17 @@ dict for {group spec} $path_groups {
   }
   set levels [expr {[llength [get_ports -quiet $startpoint]] > 0 ? $arcs : $arcs - 1}]
   figure path $group $slack $levels $startpoint $endpoint [dict get $spec title]
+}
+
+# RESET TO OUTPUTS
+# The constraints cut the reset, so it is timed to the outputs here, after every other report.
+unset_path_exceptions -from [get_ports [dict get $arg reset]]
+report_checks -from [get_ports [dict get $arg reset]] -to $outputs -path_count [llength $outputs] -format end \
+  > $out/reset_to_port.rpt
+set reset_paths [endpoints $out/reset_to_port.rpt]
+figure reset_to_port [llength $reset_paths]
+foreach path $reset_paths {
+  figure feedthrough {*}$path
 }
 
 # HOLD

@@ -1,15 +1,18 @@
 # SYNTHESIS
 SYN := gatesyn
 
-# Design read for latches, loops, undriven and multiply driven nets: top, Build value, file list
-SYN_ELAB = $(SYN) lint --rules chip --no-latches --top $(1) -GBuild=$(2) -f $(3)
+# Design read for latches, loops, undriven and multiply driven nets: top, Build value, file list.
+# The clock gate wrapper holds the one intended latch, so it is read as a black box.
+SYN_GATE_WRAPPER := rmr_clock_gate
+SYN_ELAB = $(SYN) lint --rules chip --no-latches --blackbox $(SYN_GATE_WRAPPER) --top $(1) -GBuild=$(2) -f $(3)
 
 # Netlist, reports and figures of one build: top, Build value, file list, output folder.
-# Libraries, cells barred from use, constraints, path groups and reset come from the Makefile.
+# Libraries, cells barred from use, the clock gate cell, constraints, path groups and reset come
+# from the Makefile.
 SYN_SCRIPT := tools/synth.tcl
 SYN_RUN = $(SYN) $(SYN_SCRIPT) top $(1) params Build=$(2) files $(3) out $(4) \
-  libs "$(SYN_LIBS)" dont_use "$(SYN_DONT_USE)" sdc $(SYN_SDC) groups $(SYN_GROUPS) \
-  reset $(SYN_RESET) threads $(NPROC)
+  libs "$(SYN_LIBS)" dont_use "$(SYN_DONT_USE)" clock_gate "$(SYN_CLOCK_GATE)" \
+  sdc $(SYN_SDC) groups $(SYN_GROUPS) reset $(SYN_RESET) threads $(NPROC)
 
 # SIMULATION
 SIM := poppy
