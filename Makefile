@@ -97,6 +97,8 @@ SYN_LIBS      = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,SEQ_RVT_SS_nldm_220123
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
 # Barred as in the platform's own flow
 SYN_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+# Integrated clock gate that rmr_clock_gate places in synthesis
+SYN_CLOCK_GATE := ICGx1_ASAP7_75t_R
 SYN_SDC       := syn/rmr_rat.sdc
 SYN_GROUPS    := syn/path_groups.tcl
 SYN_RESET     := rst_ni

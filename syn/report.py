@@ -22,6 +22,13 @@ ESTIMATES = (
     ("Snapshot restore", ("recovery_restore",)),
 )
 
+# Figures of an earlier release, printed beside the plain build
+RELEASE_FIGURES = Path(__file__).resolve().parent / "plain_release.tsv"
+RELEASE_NAME = "plain renamer release"
+MAP_TABLE = "u_map_table"
+
+# A register inside a generate block is named after the block, as in gen_snap[3].snap_int_q[7].
+GENERATE_SCOPE = re.compile(r"^(?:[A-Za-z_][\w$]*\[\d+\]\.)+")
 INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
 MODULE = re.compile(r"^\s*module\s+([\w$]+)")
 KEYWORDS = {"module", "input", "output", "inout", "wire", "assign", "reg"}
@@ -35,7 +42,7 @@ class ReportError(Exception):
 def read_figures(path):
     if not path.is_file():
         raise ReportError(f"{path} is missing")
-    figures = {"unit": {}, "path": {}}
+    figures = {"unit": {}, "path": {}, "gate_check": [], "feedthrough": []}
     for number, line in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
         fields = line.split("\t")
         kind = fields[0]
@@ -54,18 +61,56 @@ def read_figures(path):
                 figures["estimate"] = (float(fields[1]), fields[2], fields[3])
             elif kind == "hold":
                 figures["hold"] = (fields[1], fields[2])
+            elif kind == "clock_gates":
+                figures["clock_gates"] = (int(fields[1]), fields[2])
+            elif kind in ("gate_check", "feedthrough"):
+                figures[kind].append((float(fields[1]), fields[2], fields[3]))
+            elif kind in ("port_to_port", "reset_to_port"):
+                figures[kind] = int(fields[1])
             elif kind in ("build", "period", "cells", "registers", "area_total", "seconds"):
                 figures[kind] = fields[1]
             else:
                 raise ValueError(kind)
         except (IndexError, ValueError) as error:
             raise ReportError(f"{path}:{number}: unreadable line ({error})") from error
-    for kind in ("build", "period", "cells", "registers", "area_total", "seconds", "estimate", "hold"):
+    for kind in (
+        "build", "period", "cells", "registers", "area_total", "seconds", "estimate", "hold",
+        "clock_gates", "port_to_port", "reset_to_port",
+    ):
         if kind not in figures:
             raise ReportError(f"{path} has no {kind} figure")
     if not figures["unit"] or not figures["path"]:
         raise ReportError(f"{path} has no unit areas or no paths")
+    if figures["clock_gates"][0] > 0 and not figures["gate_check"]:
+        raise ReportError(f"{path} has clock gates but no timed clock-gating check")
+    if len(figures["feedthrough"]) != figures["port_to_port"] + figures["reset_to_port"]:
+        raise ReportError(f"{path}: the port-to-port paths listed disagree with their counts")
     return figures
+
+
+def read_release(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    release = {"unit": {}}
+    for number, line in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        try:
+            if fields[0] == "unit" and len(fields) == 3:
+                release["unit"][fields[1]] = float(fields[2])
+            elif fields[0] in ("area_total", "snapshot_flops") and len(fields) == 2:
+                release[fields[0]] = float(fields[1])
+            else:
+                raise ValueError(fields[0])
+        except ValueError as error:
+            raise ReportError(f"{path}:{number}: unreadable line ({error})") from error
+    for kind in ("area_total", "snapshot_flops"):
+        if kind not in release:
+            raise ReportError(f"{path} has no {kind} figure")
+    if MAP_TABLE not in release["unit"]:
+        raise ReportError(f"{path} has no area of {MAP_TABLE}")
+    return release
 
 
 # NETLIST
@@ -86,7 +131,7 @@ def read_netlist(path, flop_cell):
             continue
         cell, name = found.group(1), found.group(2).lstrip("\\")
         if flop_cell.match(cell):
-            flops[module][re.split(r"[\[$]", name, maxsplit=1)[0]] += 1
+            flops[module][re.split(r"[\[$]", GENERATE_SCOPE.sub("", name), maxsplit=1)[0]] += 1
         else:
             instances[module].append((cell, name))
     return flops, instances
@@ -152,8 +197,9 @@ def verdict(met):
     return "met" if met else "MISSED"
 
 
-def build_report(top, corner, builds, base, data):
+def build_report(top, corner, builds, base, data, release):
     lines = []
+    failures = []
     first = data[builds[0]]["figures"]
     lines.append(f"Synthesis of {top}, {corner}, clock period {float(first['period']):g} ps")
     for build in builds:
@@ -225,7 +271,83 @@ def build_report(top, corner, builds, base, data):
         "",
     ]
 
+    # AGAINST THE RELEASE
+    plain = data[base]["figures"]
+    lines.append(f"Build {base} by unit against the {RELEASE_NAME} (um2)")
+    rows = []
+    for unit in sorted(set(release["unit"]) | set(plain["unit"])):
+        module = data[base]["modules"].get(unit, "")
+        now = plain["unit"].get(unit, (0.0, 0))[0]
+        if unit in release["unit"]:
+            before = release["unit"][unit]
+            rows.append([unit, module, f"{before:.0f}", f"{now:.1f}", f"{now - before:+.1f}"])
+        else:
+            rows.append([unit, module, "-", f"{now:.1f}", "-"])
+    total = float(plain["area_total"])
+    rows.append(["total", "", f"{release['area_total']:.0f}", f"{total:.1f}", f"{total - release['area_total']:+.1f}"])
+    lines += format_table(["unit", "module", "release", "now", "change"], rows)
+    lines.append("Units that the release table does not list show a dash.")
+    lines.append("")
+
+    lines.append(f"Map table ({MAP_TABLE}) against the {RELEASE_NAME}")
+    rows = []
+    for build in builds:
+        area, flop_count = data[build]["figures"]["unit"].get(MAP_TABLE, (0.0, 0))
+        snapshots, snapshot_rows = data[build]["snapshot"]
+        per_snapshot = sum(row[3] for row in snapshot_rows)
+        rows.append([build, f"{area:.1f}", flop_count, f"{per_snapshot:g}"])
+    rows.append([RELEASE_NAME, f"{release['unit'][MAP_TABLE]:.0f}", "-", f"{release['snapshot_flops']:g}"])
+    lines += format_table(["build", "area", "flops", "flops per snapshot (all units)"], rows)
+    lines.append("")
+
+    # CLOCK GATES
+    lines.append("Snapshot clock gates and their clock-gating checks (enable setup at the gate, slack in ps)")
+    for build in builds:
+        figures = data[build]["figures"]
+        snapshots = data[build]["snapshot"][0]
+        count, cell = figures["clock_gates"]
+        met = count == snapshots
+        lines.append(f"  {build}: {count} gates of {cell} for {snapshots} snapshots: {'met' if met else 'FAILED'}")
+        if not met:
+            failures.append(f"build {build} has {count} clock gates for {snapshots} snapshots")
+        if figures["gate_check"]:
+            slack, start, end = min(figures["gate_check"])
+            lines.append(
+                f"  {build}: {len(figures['gate_check'])} enables timed, worst slack {slack:.1f} "
+                f"from {start} to {end}: {verdict(slack >= 0)}"
+            )
+    lines.append("")
+
+    # PORT TO PORT
+    lines.append("Paths from an input to an output without a flop, every input and output bit, reset included")
+    for build in builds:
+        figures = data[build]["figures"]
+        paths = figures["feedthrough"]
+        if not paths:
+            lines.append(f"  {build}: none found: passed")
+            continue
+        outputs = sorted({end for _, _, end in paths})
+        lines.append(
+            f"  {build}: FAILED, {len(outputs)} output bits reached ({figures['port_to_port']} from inputs, "
+            f"{figures['reset_to_port']} from the reset)"
+        )
+        for slack, start, end in sorted(paths)[:8]:
+            lines.append(f"    {start} to {end}, slack {slack:.1f}")
+        if len(paths) > 8:
+            lines.append(f"    and {len(paths) - 8} more")
+        failures.append(f"build {build} has {len(paths)} paths from an input to an output without a flop")
+    lines.append("")
+
     # TIMING
+    for build in builds:
+        path = data[build]["figures"]["path"]["all"] if "all" in data[build]["figures"]["path"] else None
+        if path is None:
+            raise ReportError(f"build {build} has no path group all")
+        lines.append(
+            f"Worst setup slack, build {build}: {path['slack']:.1f} ps, from {path['start']} to {path['end']}: "
+            f"{verdict(path['slack'] >= 0)}"
+        )
+    lines.append("")
     lines.append("Path groups")
     for group, path in first["path"].items():
         lines.append(f"  {group}: {path['title']}")
@@ -261,7 +383,10 @@ def build_report(top, corner, builds, base, data):
             path = paths[worst]
             rows.append([build, name, worst, f"{path['slack']:.1f}", path["levels"], verdict(path["slack"] >= 0)])
     lines += format_table(["build", "estimate", "worst group", "slack", "levels", "verdict"], rows)
-    return lines
+    if failures:
+        lines.append("")
+        lines += [f"FAILED: {failure}" for failure in failures]
+    return lines, failures
 
 
 def main():
@@ -279,6 +404,7 @@ def main():
     flop_cell = re.compile(args.flop_cells)
     data = {}
     try:
+        release = read_release(RELEASE_FIGURES)
         for build in args.builds:
             folder = args.out / build
             figures = read_figures(folder / "figures.tsv")
@@ -300,7 +426,7 @@ def main():
                 "modules": modules,
                 "snapshot": snapshot_flops(units),
             }
-        lines = build_report(args.top, args.corner, args.builds, args.base, data)
+        lines, failures = build_report(args.top, args.corner, args.builds, args.base, data, release)
     except ReportError as error:
         print(f"error: {error}", file=sys.stderr)
         return 1
@@ -308,6 +434,9 @@ def main():
     text = "\n".join(lines) + "\n"
     (args.out / "report.txt").write_text(text, encoding="utf-8")
     print(text, end="")
+    if failures:
+        print(f"error: {len(failures)} synthesis checks failed", file=sys.stderr)
+        return 1
     return 0
 
 

@@ -27,3 +27,7 @@ set_load 4 $data_outputs
 # unbuffered net. They are cut here and only data pins are timed. The reset
 # tree is built and timed in layout.
 set_false_path -from [get_ports rst_ni]
+
+# PORT TO PORT
+# Every output leaves a flop, so this group should stay empty. Synthesis lists what it finds.
+group_path -name port_to_port -from $data_inputs -to $data_outputs
