@@ -570,6 +570,7 @@ module rmr_rat
         .zombie_taken_i   (zombie_taken),
         .snap_capture_i   (snap_capture),
         .snap_id_i        (snap_capture_id),
+        .snap_slot_i      (snap_capture_slot),
         .restore_i        (rec_restore),
         .restore_id_i     (rec_restore_id),
         .recovering_i     (rec_busy | rec_kill),

@@ -6,6 +6,7 @@ module rmr_share_buffer
     localparam int unsigned W = Cfg.Width,
     localparam int unsigned PregBits = rmr_preg_bits(Cfg),
     localparam int unsigned SnapBits = rmr_snap_bits(Cfg),
+    localparam int unsigned SlotBits = rmr_slot_bits(Cfg),
     localparam int unsigned ShareCountBits = rmr_share_count_bits(Cfg)
 ) (
     input logic clk_i,
@@ -26,13 +27,13 @@ module rmr_share_buffer
     input logic [W-1:0][PregBits-1:0] unshare_preg_i,
 
     // COMMIT SIDE (C2)
-    input  logic [W-1:0]               commit_valid_i,
-    input  logic [W-1:0]               commit_fp_i,
-    input  logic [W-1:0][PregBits-1:0] commit_preg_i,
-    output logic [W-1:0]               commit_release_o,
-    input  logic                       retire_valid_i,
-    input  logic                       retire_fp_i,
-    input  logic [PregBits-1:0]        retire_preg_i,
+    input  logic [       W-1:0]               commit_valid_i,
+    input  logic [       W-1:0]               commit_fp_i,
+    input  logic [       W-1:0][PregBits-1:0] commit_preg_i,
+    output logic [       W-1:0]               commit_release_o,
+    input  logic                              retire_valid_i,
+    input  logic                              retire_fp_i,
+    input  logic [PregBits-1:0]               retire_preg_i,
 
     // ZOMBIE RELEASE
     output logic                zombie_valid_o,
@@ -43,6 +44,7 @@ module rmr_share_buffer
     // SNAPSHOTS AND RECOVERY
     input logic                snap_capture_i,
     input logic [SnapBits-1:0] snap_id_i,
+    input logic [SlotBits-1:0] snap_slot_i,     // slot of the branch; younger shares are left out
     input logic                restore_i,
     input logic [SnapBits-1:0] restore_id_i,
     input logic                recovering_i,
@@ -52,14 +54,710 @@ module rmr_share_buffer
     output logic                      trim_o
 );
 
-  assign share_decline_o   = share_valid_i;
-  assign share_saturated_o = '0;
-  assign commit_release_o  = '1;
-  assign zombie_valid_o    = 1'b0;
-  assign zombie_fp_o       = 1'b0;
-  assign zombie_preg_o     = '0;
-  assign hint_clear_o      = 1'b0;
-  assign free_entries_o    = '0;
-  assign trim_o            = 1'b0;
+  localparam int unsigned Entries = Cfg.ShareEntries;
+  localparam int unsigned Snapshots = Cfg.Snapshots;
+  localparam int unsigned CounterBits = Cfg.CounterBits;
+  localparam int unsigned CountBits = rmr_count_bits(Cfg);
+  localparam int unsigned TagBits = PregBits + 1;
+  localparam int unsigned CounterMax = (1 << CounterBits) - 1;
+
+  typedef logic [CounterBits-1:0] counter_t;
+  typedef logic [CounterBits:0] wide_counter_t;  // takes a commit of W past the limit
+  typedef logic [CountBits-1:0] count_t;  // 0 to W
+  typedef logic [TagBits-1:0] tag_t;  // {fp, preg}
+
+  function automatic count_t count_ones(logic [W-1:0] bits);
+    count_t total;
+    total = '0;
+    for (int k = 0; k < W; k++) begin
+      total = total + count_t'(bits[k]);
+    end
+    return total;
+  endfunction
+
+  function automatic logic [Entries-1:0] lowest(logic [Entries-1:0] bits);
+    logic [Entries-1:0] result;
+    logic               seen;
+    result = '0;
+    seen   = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      result[e] = bits[e] && !seen;
+      seen      = seen || bits[e];
+    end
+    return result;
+  endfunction
+
+  // STATE
+  logic     [       Entries-1:0]              valid_q;  // live entry, never a zombie
+  logic     [       Entries-1:0]              valid_d;
+  logic     [       Entries-1:0]              zombie_q;
+  logic     [       Entries-1:0]              zombie_d;
+  tag_t     [       Entries-1:0]              tag_q;
+  counter_t [       Entries-1:0]              referenced_q;
+  counter_t [       Entries-1:0]              referenced_d;
+  counter_t [       Entries-1:0]              committed_q;
+  counter_t [       Entries-1:0]              committed_d;
+  counter_t [       Entries-1:0]              retired_q;
+  counter_t [       Entries-1:0]              retired_d;
+  counter_t [       Entries-1:0]              bias_q;
+  counter_t [       Entries-1:0]              bias_d;
+  logic     [     Snapshots-1:0][Entries-1:0] snap_valid_q;
+  logic     [     Snapshots-1:0][Entries-1:0] snap_valid_d;
+  counter_t [     Snapshots-1:0][Entries-1:0] snap_count;  // referenced plus bias at capture
+  logic     [ShareCountBits-1:0]              free_entries_q;
+
+  // RENAME AND WALK MATCH
+  // Walk decrements come only while the pipeline is empty, so they use the match ports of the
+  // rename side.
+  tag_t     [             W-1:0]              share_tag;
+  tag_t     [             W-1:0]              port_tag;
+  logic     [             W-1:0][Entries-1:0] port_hit;
+  logic     [             W-1:0][Entries-1:0] share_hit;
+  logic     [             W-1:0]              port_active;
+  logic                                       walking;
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      share_tag[i] = {share_fp_i[i], share_preg_i[i]};
+      port_tag[i]  = unshare_valid_i[i] ? {unshare_fp_i[i], unshare_preg_i[i]} : share_tag[i];
+      for (int e = 0; e < Entries; e++) begin
+        port_hit[i][e]  = valid_q[e] && tag_q[e] == port_tag[i];
+        share_hit[i][e] = port_hit[i][e] && share_valid_i[i] && !share_new_i[i];
+      end
+      port_active[i] = unshare_valid_i[i] || (share_valid_i[i] && !share_new_i[i] && share_apply_i);
+    end
+  end
+
+  assign walking = |unshare_valid_i;
+
+  // REQUEST GROUPS
+  // Shares and walk decrements are grouped by register alike.
+  logic   [W-1:0]        port_valid;
+  logic   [W-1:0][W-1:0] same_register;  // [i][j], for an older request j
+  logic   [W-1:0]        first_request;
+  logic   [W-1:0]        last_request;
+  count_t [W-1:0]        request_rank;  // from 1, in slot order within its group
+  count_t [W-1:0]        group_size;
+
+  assign port_valid = share_valid_i | unshare_valid_i;
+
+  always_comb begin
+    same_register = '0;
+    for (int i = 0; i < W; i++) begin
+      for (int j = 0; j < i; j++) begin
+        same_register[i][j] = port_valid[i] && port_valid[j] && port_tag[i] == port_tag[j];
+      end
+    end
+    for (int i = 0; i < W; i++) begin
+      first_request[i] = share_valid_i[i] && !(|same_register[i]);
+      last_request[i]  = port_valid[i];
+      request_rank[i]  = count_ones(same_register[i]) + count_t'(1);
+      group_size[i]    = '0;
+      for (int k = 0; k < W; k++) begin
+        if (k == i || same_register[k][i]) begin
+          group_size[i] = group_size[i] + count_t'(1);
+        end
+        if (k > i && same_register[k][i]) begin
+          last_request[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // DECLINES
+  // The headroom of a counter is its complement, because the limit is all ones.
+  logic [W-1:0] matched;
+  counter_t [W-1:0] headroom;
+  logic [W-1:0] saturated;
+  logic [W-1:0] new_register;
+  count_t [W-1:0] alloc_rank;  // free entries taken by older registers of the group
+  logic [W-1:0] full_first;
+  logic [W-1:0] full;
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      matched[i]  = |share_hit[i];
+      headroom[i] = '0;
+      for (int e = 0; e < Entries; e++) begin
+        headroom[i] |= ~referenced_q[e] & {CounterBits{share_hit[i][e]}};
+      end
+      if (matched[i]) begin
+        saturated[i] = 32'(request_rank[i]) > 32'(headroom[i]);
+      end else begin
+        saturated[i] = 32'(request_rank[i]) > CounterMax;
+      end
+      new_register[i] = first_request[i] && !matched[i];
+    end
+    for (int j = 0; j < W; j++) begin
+      alloc_rank[j] = '0;
+      for (int k = 0; k < j; k++) begin
+        alloc_rank[j] = alloc_rank[j] + count_t'(new_register[k]);
+      end
+      full_first[j] = new_register[j] && 32'(alloc_rank[j]) >= 32'(free_entries_q);
+    end
+    for (int i = 0; i < W; i++) begin
+      full[i] = full_first[i];
+      for (int j = 0; j < i; j++) begin
+        full[i] |= same_register[i][j] && full_first[j];
+      end
+    end
+  end
+
+  assign share_decline_o   = share_valid_i & (full | saturated);
+  assign share_saturated_o = share_valid_i & ~full & saturated;
+
+  // ALLOCATION
+  // An entry free at the start of the cycle takes the new register whose allocation rank equals
+  // its own rank among the free entries.
+  logic     [Entries-1:0]        free_start;
+  count_t   [Entries-1:0]        free_rank;  // saturates at W
+  logic     [Entries-1:0][W-1:0] alloc_select;
+  logic     [Entries-1:0]        alloc;
+  tag_t     [Entries-1:0]        alloc_tag;
+  counter_t [Entries-1:0]        alloc_count;
+
+  always_comb begin
+    count_t seen;
+    seen = '0;
+    for (int e = 0; e < Entries; e++) begin
+      free_start[e] = !valid_q[e] && !zombie_q[e];
+      free_rank[e]  = seen;
+      if (free_start[e] && seen != count_t'(W)) begin
+        seen = seen + count_t'(1);
+      end
+    end
+    for (int e = 0; e < Entries; e++) begin
+      alloc_tag[e]   = '0;
+      alloc_count[e] = '0;
+      for (int j = 0; j < W; j++) begin
+        alloc_select[e][j] = share_apply_i && free_start[e] && new_register[j]
+            && alloc_rank[j] == free_rank[e];
+        alloc_tag[e] |= share_tag[j] & {TagBits{alloc_select[e][j]}};
+        alloc_count[e] |= counter_t'(group_size[j]) & {CounterBits{alloc_select[e][j]}};
+      end
+      alloc[e] = |alloc_select[e];
+    end
+  end
+
+  // COMMIT MATCH AND FREE TEST
+  // The new committed count is compared with referenced as it stands at the start of the cycle,
+  // by testing the number of commits against the difference of the two stored counters. Each
+  // lane also makes the test on its own, with its rank among the lanes that name one register
+  // and the difference selected by its match, which is shorter than through the entry.
+  tag_t     [      W-1:0]              commit_tag;
+  logic     [      W-1:0][Entries-1:0] commit_hit;
+  count_t   [Entries-1:0]              commit_count;
+  logic     [Entries-1:0]              commit_free;
+  counter_t [Entries-1:0]              commit_slack;
+  logic     [      W-1:0]              commit_youngest;
+  count_t   [      W-1:0]              commit_rank;  // from 1, in lane order among one register
+  logic     [      W-1:0]              commit_frees;  // youngest lane of an entry that it frees
+
+  always_comb begin
+    for (int l = 0; l < W; l++) begin
+      commit_tag[l] = {commit_fp_i[l], commit_preg_i[l]};
+      for (int e = 0; e < Entries; e++) begin
+        commit_hit[l][e] = commit_valid_i[l] && valid_q[e] && tag_q[e] == commit_tag[l];
+      end
+    end
+    for (int e = 0; e < Entries; e++) begin
+      logic [W-1:0] lanes;
+      for (int l = 0; l < W; l++) begin
+        lanes[l] = commit_hit[l][e];
+      end
+      commit_count[e] = count_ones(lanes);
+      commit_slack[e] = referenced_q[e] - committed_q[e];
+      commit_free[e]  = 32'(commit_count[e]) > 32'(commit_slack[e]);
+    end
+    for (int l = 0; l < W; l++) begin
+      counter_t slack;
+      commit_youngest[l] = 1'b1;
+      commit_rank[l] = count_t'(1);
+      for (int k = 0; k < W; k++) begin
+        if (commit_valid_i[k] && commit_tag[k] == commit_tag[l]) begin
+          if (k > l) commit_youngest[l] = 1'b0;
+          if (k < l) commit_rank[l] = commit_rank[l] + count_t'(1);
+        end
+      end
+      slack = '0;
+      for (int e = 0; e < Entries; e++) begin
+        slack |= commit_slack[e] & {CounterBits{commit_hit[l][e]}};
+      end
+      commit_frees[l] = commit_youngest[l] && |commit_hit[l] && 32'(commit_rank[l]) > 32'(slack);
+      commit_release_o[l] = commit_valid_i[l] && (!(|commit_hit[l]) || commit_frees[l]);
+    end
+  end
+
+  // RETIRE MATCH
+  logic [Entries-1:0] retire_hit;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      retire_hit[e] = retire_valid_i && valid_q[e] && tag_q[e] == {retire_fp_i, retire_preg_i};
+    end
+  end
+
+  // TRIM
+  logic [Entries-1:0] named;
+  logic [Entries-1:0] trim_candidate;
+  logic [Entries-1:0] trim_select;
+  logic               trim_allowed;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      named[e] = retire_hit[e];
+      for (int i = 0; i < W; i++) begin
+        named[e] |= port_hit[i][e] && (share_valid_i[i] || unshare_valid_i[i]);
+        named[e] |= commit_hit[i][e];
+      end
+      trim_candidate[e] = valid_q[e] && committed_q[e] != '0 && retired_q[e] != '0 && !named[e];
+    end
+  end
+
+  assign trim_allowed = !snap_capture_i && !restore_i && !recovering_i;
+  assign trim_select  = lowest(trim_candidate) & {Entries{trim_allowed}};
+  assign trim_o       = |trim_select;
+
+  // RESTORE SELECT
+  // Decoded so that an id past the last snapshot reads as holding no entry.
+  logic     [Entries-1:0] restore_valid;
+  counter_t [Entries-1:0] restore_count;
+
+  always_comb begin
+    restore_valid = '0;
+    restore_count = '0;
+    for (int s = 0; s < Snapshots; s++) begin
+      if (restore_id_i == SnapBits'(s)) begin
+        restore_valid = snap_valid_q[s];
+        restore_count = snap_count[s];
+      end
+    end
+  end
+
+  counter_t [Entries-1:0] restored;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      restored[e] = restore_valid[e] ? restore_count[e] - bias_q[e] : '0;
+    end
+  end
+
+  // ZOMBIE RELEASE
+  logic [Entries-1:0] zombie_first;
+  tag_t               zombie_tag;
+
+  always_comb begin
+    zombie_first = lowest(zombie_q);
+    zombie_tag   = '0;
+    for (int e = 0; e < Entries; e++) begin
+      zombie_tag |= tag_q[e] & {TagBits{zombie_first[e]}};
+    end
+  end
+
+  assign zombie_valid_o = |zombie_q;
+  assign zombie_fp_o    = zombie_tag[PregBits];
+  assign zombie_preg_o  = zombie_tag[PregBits-1:0];
+
+  // NEXT ENTRY STATE
+  // Every source of the cycle is merged into one next value. A restore replaces referenced, and
+  // the match ports add shares or take walk decrements. A trim meets none of these on its entry,
+  // so it takes one from the stored counters directly, off the path of the ports.
+  logic     [Entries-1:0] lowered;
+  counter_t [Entries-1:0] port_count;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      logic          [W-1:0] lanes;
+      logic                  walked;
+      counter_t              base;
+      counter_t              reference;
+      wide_counter_t         commits;
+      logic                  released;
+      logic                  emptied;
+      logic                  orphaned;
+
+      walked = 1'b0;
+      for (int i = 0; i < W; i++) begin
+        lanes[i] = port_hit[i][e] && port_active[i];
+        walked |= port_hit[i][e] && unshare_valid_i[i];
+      end
+      port_count[e] = counter_t'(count_ones(lanes));
+
+      // The rule tests the base value against the port count rather than their sum, to keep an
+      // adder off the path to the valid bits. Shares never take an entry below its committed
+      // count, so outside a walk the base alone decides. Commit frees ahead of the rule, so a
+      // register is released once.
+      base = restore_i ? restored[e] : referenced_q[e];
+      released = commit_free[e];
+      if (trim_select[e]) begin
+        reference = referenced_q[e] - counter_t'(1);
+        commits   = wide_counter_t'(committed_q[e]) - wide_counter_t'(1);
+        emptied   = referenced_q[e] == counter_t'(1);
+        orphaned  = 1'b0;
+      end else begin
+        reference = walking ? base - port_count[e] : base + port_count[e];
+        commits   = wide_counter_t'(committed_q[e]) + wide_counter_t'(commit_count[e]);
+        if (walking) begin
+          emptied  = port_count[e] == base && commits == '0;
+          orphaned = !released && 32'(commits) + 32'(port_count[e]) > 32'(base);
+        end else begin
+          emptied  = base == '0 && commits == '0;
+          orphaned = !released && commits > wide_counter_t'(base);
+        end
+      end
+
+      valid_d[e] = alloc[e] || (valid_q[e] && !released && !emptied && !orphaned);
+      zombie_d[e] = (zombie_q[e] && !(zombie_taken_i && zombie_first[e]))
+          || (valid_q[e] && orphaned);
+
+      // At most W decrements never bring a counter at the limit back to it.
+      lowered[e] = valid_q[e] && referenced_q[e] == counter_t'(CounterMax)
+          && (walked || trim_select[e] || (restore_i && restored[e] != counter_t'(CounterMax)));
+
+      if (alloc[e]) begin
+        referenced_d[e] = alloc_count[e];
+        committed_d[e]  = '0;
+        retired_d[e]    = '0;
+        bias_d[e]       = '0;
+      end else begin
+        referenced_d[e] = reference;
+        committed_d[e]  = commits[CounterBits-1:0];
+        retired_d[e]    = retired_q[e] + counter_t'(retire_hit[e]) - counter_t'(trim_select[e]);
+        bias_d[e]       = bias_q[e] + counter_t'(trim_select[e]);
+      end
+    end
+  end
+
+  assign hint_clear_o = |lowered;
+
+  // SNAPSHOT CONTENT
+  // A snapshot holds the state just after its branch, so the shares of younger slots of the
+  // group are left out. An entry that only younger slots allocate is not held at all.
+  logic     [      W-1:0] capture_port;
+  count_t   [      W-1:0] capture_group_size;
+  logic     [Entries-1:0] capture_valid;
+  counter_t [Entries-1:0] capture_count;
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      capture_port[i] = i <= 32'(snap_slot_i);
+    end
+    for (int j = 0; j < W; j++) begin
+      capture_group_size[j] = '0;
+      for (int k = 0; k < W; k++) begin
+        if (capture_port[k] && (k == j || same_register[k][j])) begin
+          capture_group_size[j] = capture_group_size[j] + count_t'(1);
+        end
+      end
+    end
+    for (int e = 0; e < Entries; e++) begin
+      logic     [W-1:0] lanes;
+      counter_t         alloc_part;
+      alloc_part = '0;
+      for (int i = 0; i < W; i++) begin
+        lanes[i] = port_hit[i][e] && port_active[i] && capture_port[i];
+        alloc_part |= counter_t'(capture_group_size[i]) & {CounterBits{alloc_select[e][i]}};
+      end
+      if (alloc[e]) begin
+        capture_valid[e] = alloc_part != '0;
+        capture_count[e] = alloc_part;
+      end else begin
+        capture_valid[e] = valid_d[e];
+        capture_count[e] = referenced_q[e] + bias_q[e] + counter_t'(count_ones(lanes));
+      end
+    end
+  end
+
+  // SNAPSHOT VALID BITS
+  // An entry freed or made a zombie leaves every snapshot. A capture takes the next state.
+  logic [Entries-1:0] dropped;
+
+  assign dropped = valid_q & ~valid_d;
+
+  always_comb begin
+    for (int s = 0; s < Snapshots; s++) begin
+      if (snap_capture_i && snap_id_i == SnapBits'(s)) begin
+        snap_valid_d[s] = capture_valid;
+      end else begin
+        snap_valid_d[s] = snap_valid_q[s] & ~dropped;
+      end
+    end
+  end
+
+  // SNAPSHOT COUNTERS
+  // Written only at capture through the snapshot's own gated clock, and never reset. A capture
+  // meets no restore, walk or trim, so the biased value is the stored sum plus the older shares.
+  for (genvar s = 0; s < Snapshots; s++) begin : gen_snapshot
+    logic                   capture_enable;
+    logic                   capture_clk;
+    counter_t [Entries-1:0] count_q;
+
+    assign capture_enable = snap_capture_i && snap_id_i == SnapBits'(s);
+
+    rmr_clock_gate u_clock_gate (
+        .clk_i        (clk_i),
+        .enable_i     (capture_enable),
+        .test_enable_i(1'b0),
+        .clk_o        (capture_clk)
+    );
+
+    always_ff @(posedge capture_clk) begin
+      count_q <= capture_count;
+    end
+
+    assign snap_count[s] = count_q;
+  end
+
+  // FREE ENTRIES
+  // The next count is the last one plus the changes of the cycle. Frees by commit and walk are
+  // counted over the lanes and ports that name the entry last, and a restore subtracts the
+  // entries that a commit keeps, so no sum over all entries waits for the matches.
+  logic [             W-1:0] walk_frees;
+  logic [             W-1:0] restore_kept;
+  logic [       Entries-1:0] restore_frees;
+  logic [       Entries-1:0] commit_named;
+  logic [       Entries-1:0] commit_clear;
+  logic                      trim_frees;
+  logic                      zombie_frees;
+  logic [ShareCountBits-1:0] free_entries_d;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      commit_named[e] = 1'b0;
+      for (int l = 0; l < W; l++) begin
+        commit_named[e] |= commit_hit[l][e];
+      end
+      commit_clear[e]  = committed_q[e] == '0 && !commit_named[e];
+      restore_frees[e] = restore_i && valid_q[e] && restored[e] == '0 && committed_q[e] == '0;
+    end
+    for (int l = 0; l < W; l++) begin
+      restore_kept[l] = commit_youngest[l] && |(commit_hit[l] & restore_frees);
+    end
+    for (int i = 0; i < W; i++) begin
+      counter_t referenced;
+      logic     clear;
+      referenced = '0;
+      clear      = 1'b0;
+      for (int e = 0; e < Entries; e++) begin
+        referenced |= referenced_q[e] & {CounterBits{port_hit[i][e]}};
+        clear |= commit_clear[e] && port_hit[i][e];
+      end
+      walk_frees[i] = unshare_valid_i[i] && last_request[i] && clear
+          && 32'(request_rank[i]) == 32'(referenced);
+    end
+    trim_frees = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      trim_frees |= trim_select[e] && referenced_q[e] == counter_t'(1);
+    end
+    zombie_frees = zombie_taken_i && zombie_valid_o;
+  end
+
+  // The matches settle late, so their counts join the early sum last.
+  logic [ShareCountBits-1:0] early_count;
+  logic [ShareCountBits-1:0] late_gain;
+  logic [ShareCountBits-1:0] late_loss;
+
+  always_comb begin
+    early_count = ShareCountBits'(
+        32'(free_entries_q) + 32'($countones(restore_frees)) + 32'(trim_frees) + 32'(zombie_frees) -
+            (share_apply_i ? 32'($countones(new_register)) : 32'd0));
+    late_gain = ShareCountBits'($countones({commit_frees, walk_frees}));
+    late_loss = ShareCountBits'($countones(restore_kept));
+    free_entries_d = early_count + late_gain - late_loss;
+  end
+
+  assign free_entries_o = free_entries_q;
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q        <= '0;
+      zombie_q       <= '0;
+      referenced_q   <= '0;
+      committed_q    <= '0;
+      retired_q      <= '0;
+      bias_q         <= '0;
+      snap_valid_q   <= '0;
+      free_entries_q <= ShareCountBits'(Entries);
+    end else begin
+      valid_q        <= valid_d;
+      zombie_q       <= zombie_d;
+      referenced_q   <= referenced_d;
+      committed_q    <= committed_d;
+      retired_q      <= retired_d;
+      bias_q         <= bias_d;
+      snap_valid_q   <= snap_valid_d;
+      free_entries_q <= free_entries_d;
+    end
+  end
+
+  // Tags are data, read only under a valid or zombie bit.
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Entries; e++) begin
+      if (alloc[e]) begin
+        tag_q[e] <= alloc_tag[e];
+      end
+    end
+  end
+
+  // ASSERTIONS
+  a_share_apart_from_recovery :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(|share_valid_i) || (!walking && !restore_i))
+  else $error("share requests meet a restore or walk decrements");
+
+  a_apply_without_decline :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !share_apply_i || !(|share_decline_o))
+  else $error("shares applied with a decline");
+
+  a_restore_apart_from_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(restore_i && walking))
+  else $error("restore meets walk decrements");
+
+  a_capture_apart_from_recovery :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !snap_capture_i || (!restore_i && !walking))
+  else $error("snapshot capture meets a restore or walk decrements");
+
+  a_ids_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!snap_capture_i || 32'(snap_id_i) < Snapshots) && (!restore_i || 32'(restore_id_i) < Snapshots))
+  else $error("snapshot id out of range");
+
+  a_zombie_taken_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !zombie_taken_i || zombie_valid_o)
+  else $error("zombie taken while none is offered");
+
+  if (!Cfg.MemByp) begin : gen_no_zombie_check
+    a_no_zombie :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) zombie_q == '0)
+    else $error("zombie entry in a build without memory bypassing");
+  end
+
+
+`ifndef SYNTHESIS
+  // Compare arrays and checks that only the assertions read
+  logic [Entries-1:0]              snap_held;
+  logic [Entries-1:0]              named_by_share;
+  logic [      W-1:0][Entries-1:0] zombie_match;
+  logic [      W-1:0][Entries-1:0] commit_zombie_match;
+  logic [Entries-1:0]              retire_tag_match;
+  logic                            tag_clash;
+  logic                            walk_underflow;
+
+  always_comb begin
+    tag_clash      = 1'b0;
+    walk_underflow = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      logic   [W-1:0] walk_lanes;
+      count_t         walk_count;
+      snap_held[e] = 1'b0;
+      for (int s = 0; s < Snapshots; s++) begin
+        snap_held[e] |= snap_valid_q[s][e];
+      end
+      named_by_share[e] = 1'b0;
+      for (int i = 0; i < W; i++) begin
+        named_by_share[e] |= share_hit[i][e];
+        zombie_match[i][e] = zombie_q[e] && tag_q[e] == share_tag[i];
+        commit_zombie_match[i][e] = zombie_q[e] && tag_q[e] == commit_tag[i];
+        walk_lanes[i] = port_hit[i][e] && unshare_valid_i[i];
+      end
+      walk_count = count_ones(walk_lanes);
+      walk_underflow |= 32'(walk_count) > 32'(restore_i ? restored[e] : referenced_q[e]);
+      retire_tag_match[e] = tag_q[e] == {retire_fp_i, retire_preg_i};
+      for (int f = e + 1; f < Entries; f++) begin
+        tag_clash |= (valid_q[e] || zombie_q[e]) && (valid_q[f] || zombie_q[f])
+            && tag_q[e] == tag_q[f];
+      end
+    end
+  end
+
+  // An entry held by a snapshot in two cycles in a row keeps its tag.
+  logic               free_count_wrong;
+  logic [Entries-1:0] snap_held_q;
+  tag_t [Entries-1:0] tag_last_q;
+  logic [Entries-1:0] tag_moved;
+
+  always_ff @(posedge clk_i) begin
+    snap_held_q <= snap_held;
+    tag_last_q  <= tag_q;
+  end
+
+  always_comb begin
+    free_count_wrong = 32'(free_entries_q) != 32'($countones(free_start));
+    for (int e = 0; e < Entries; e++) begin
+      tag_moved[e] = snap_held[e] && snap_held_q[e] && tag_q[e] != tag_last_q[e];
+    end
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : gen_entry_checks
+    a_committed_within :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !valid_q[e] || committed_q[e] <= referenced_q[e])
+    else $error("entry %0d has committed above referenced", e);
+
+    a_retired_within :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !valid_q[e] || retired_q[e] <= referenced_q[e])
+    else $error("entry %0d has retired above referenced", e);
+
+    a_valid_or_zombie :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_q[e] && zombie_q[e]))
+    else $error("entry %0d is both valid and a zombie", e);
+
+    a_commit_not_freeing_shared :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !commit_free[e] || !(|named_by_share[e]))
+    else $error("commit frees entry %0d while a share names it", e);
+
+    for (genvar s = 0; s < Snapshots; s++) begin : gen_snapshot_checks
+      a_snapshot_entry_valid :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !snap_valid_q[s][e] || valid_q[e])
+      else $error("snapshot %0d holds entry %0d, which is not valid", s, e);
+    end
+
+    a_snapshot_entry_tag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !tag_moved[e])
+    else $error("entry %0d changed its tag while a snapshot holds it", e);
+  end
+
+  for (genvar i = 0; i < W; i++) begin : gen_port_checks
+    a_share_no_zombie :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !share_valid_i[i] || !(|zombie_match[i]))
+    else $error("share port %0d names a zombie", i);
+
+    a_unshare_matched :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !unshare_valid_i[i] || |port_hit[i])
+    else $error("walk port %0d names no valid entry", i);
+
+    a_commit_no_zombie :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !commit_valid_i[i] || !(|commit_zombie_match[i]))
+    else $error("commit lane %0d names a zombie", i);
+
+    a_commit_single_release :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !commit_valid_i[i] || |commit_hit[i] || commit_youngest[i])
+    else $error("commit lanes release register %0d twice", commit_preg_i[i]);
+  end
+
+  a_retire_no_zombie :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !retire_valid_i || !(|(retire_tag_match & zombie_q)))
+  else $error("retire names a zombie");
+
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !free_count_wrong)
+  else $error("free entry count differs from the entries");
+
+  a_unique_tags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tag_clash)
+  else $error("two entries hold one register");
+
+  a_walk_within_referenced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_underflow)
+  else $error("walk decrements exceed referenced");
+`endif
 
 endmodule

@@ -1,0 +1,1209 @@
+module rmr_share_buffer_tb;
+  import rmr_pkg::*;
+
+  localparam int unsigned Envs = 2;
+  localparam int unsigned Cycles = 30000;
+  localparam int unsigned ResetHold = 3;
+  localparam int unsigned FirstReset = 9000;
+  localparam int unsigned SecondReset = 19000;
+
+  // The default build, then the formal build, whose four entries fill at once and which has no
+  // memory bypassing and so must never make a zombie.
+  function automatic rmr_cfg_t env_cfg(int unsigned env);
+    return (env == 0) ? RmrCfgDefault : RmrCfgFormal;
+  endfunction
+
+  // CLOCK, RESET AND SEED
+  logic clk;
+  /* verilator lint_off SYNCASYNCNET */
+  // The buffer's assertions read the reset in their disable clause.
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  longint unsigned seed;
+  int unsigned cycle;
+  logic [Envs-1:0] env_done;
+
+  initial begin
+    clk   = 1'b0;
+    cycle = 0;
+    forever begin
+      #5 clk = 1'b1;
+      cycle++;
+      #5 clk = 1'b0;
+    end
+  end
+
+  // Reset is raised and dropped two time units after a rising edge, in mid-traffic.
+  initial begin
+    int unsigned plus_seed;
+    rst_n = 1'b0;
+    if ($value$plusargs("seed=%d", plus_seed)) begin
+      seed = longint'(plus_seed);
+    end else begin
+      seed = longint'($urandom);
+    end
+    $display("seed %0d", seed);
+
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+
+    wait (cycle == FirstReset);
+    #2 rst_n = 1'b0;
+    repeat (ResetHold) @(posedge clk);
+    #2 rst_n = 1'b1;
+
+    wait (cycle == SecondReset);
+    #2 rst_n = 1'b0;
+    repeat (ResetHold) @(posedge clk);
+    #2 rst_n = 1'b1;
+
+    wait (&env_done);
+    $display("PASS");
+    $finish;
+  end
+
+  // ENVIRONMENTS
+  for (genvar g = 0; g < Envs; g++) begin : g_env
+    localparam rmr_cfg_t Cfg = env_cfg(g);
+    localparam int W = int'(Cfg.Width);
+    localparam int Entries = int'(Cfg.ShareEntries);
+    localparam int Snapshots = int'(Cfg.Snapshots);
+    localparam int CounterBits = int'(Cfg.CounterBits);
+    localparam int Limit = (1 << CounterBits) - 1;
+    localparam int Wrap = 1 << CounterBits;
+    localparam int PregBits = int'(rmr_preg_bits(Cfg));
+    localparam int SnapBits = int'(rmr_snap_bits(Cfg));
+    localparam int SlotBits = int'(rmr_slot_bits(Cfg));
+    localparam int ShareCountBits = int'(rmr_share_count_bits(Cfg));
+    localparam int Pool = (g == 0) ? 48 : 9;  // registers the stimulus draws from
+    localparam bit Zombies = Cfg.MemByp;
+    localparam bit Directed = (g == 0);
+
+    // DUT
+    logic [             W-1:0]               share_valid;
+    logic [             W-1:0]               share_fp;
+    logic [             W-1:0][PregBits-1:0] share_preg;
+    logic [             W-1:0]               share_new;
+    logic [             W-1:0]               share_decline;
+    logic [             W-1:0]               share_saturated;
+    logic                                    share_apply;
+    logic [             W-1:0]               unshare_valid;
+    logic [             W-1:0]               unshare_fp;
+    logic [             W-1:0][PregBits-1:0] unshare_preg;
+    logic [             W-1:0]               commit_valid;
+    logic [             W-1:0]               commit_fp;
+    logic [             W-1:0][PregBits-1:0] commit_preg;
+    logic [             W-1:0]               commit_release;
+    logic                                    retire_valid;
+    logic                                    retire_fp;
+    logic [      PregBits-1:0]               retire_preg;
+    logic                                    zombie_valid;
+    logic                                    zombie_fp;
+    logic [      PregBits-1:0]               zombie_preg;
+    logic                                    zombie_taken;
+    logic                                    snap_capture;
+    logic [      SnapBits-1:0]               snap_id;
+    logic [      SlotBits-1:0]               snap_slot;
+    logic                                    restore;
+    logic [      SnapBits-1:0]               restore_id;
+    logic                                    recovering;
+    logic                                    hint_clear;
+    logic [ShareCountBits-1:0]               free_entries;
+    logic                                    trim;
+
+    rmr_share_buffer #(
+        .Cfg(Cfg)
+    ) u_dut (
+        .clk_i            (clk),
+        .rst_ni           (rst_n),
+        .share_valid_i    (share_valid),
+        .share_fp_i       (share_fp),
+        .share_preg_i     (share_preg),
+        .share_new_i      (share_new),
+        .share_decline_o  (share_decline),
+        .share_saturated_o(share_saturated),
+        .share_apply_i    (share_apply),
+        .unshare_valid_i  (unshare_valid),
+        .unshare_fp_i     (unshare_fp),
+        .unshare_preg_i   (unshare_preg),
+        .commit_valid_i   (commit_valid),
+        .commit_fp_i      (commit_fp),
+        .commit_preg_i    (commit_preg),
+        .commit_release_o (commit_release),
+        .retire_valid_i   (retire_valid),
+        .retire_fp_i      (retire_fp),
+        .retire_preg_i    (retire_preg),
+        .zombie_valid_o   (zombie_valid),
+        .zombie_fp_o      (zombie_fp),
+        .zombie_preg_o    (zombie_preg),
+        .zombie_taken_i   (zombie_taken),
+        .snap_capture_i   (snap_capture),
+        .snap_id_i        (snap_id),
+        .snap_slot_i      (snap_slot),
+        .restore_i        (restore),
+        .restore_id_i     (restore_id),
+        .recovering_i     (recovering),
+        .hint_clear_o     (hint_clear),
+        .free_entries_o   (free_entries),
+        .trim_o           (trim)
+    );
+
+    // Entry state of the DUT
+    logic [  Entries-1:0]                                   probe_valid;
+    logic [  Entries-1:0]                                   probe_zombie;
+    logic [  Entries-1:0][     PregBits:0]                  probe_tag;
+    logic [  Entries-1:0][CounterBits-1:0]                  probe_ref;
+    logic [  Entries-1:0][CounterBits-1:0]                  probe_com;
+    logic [  Entries-1:0][CounterBits-1:0]                  probe_ret;
+    logic [  Entries-1:0][CounterBits-1:0]                  probe_bias;
+    logic [Snapshots-1:0][    Entries-1:0]                  probe_snap_valid;
+    logic [Snapshots-1:0][    Entries-1:0][CounterBits-1:0] probe_snap_count;
+
+    assign probe_valid      = u_dut.valid_q;
+    assign probe_zombie     = u_dut.zombie_q;
+    assign probe_tag        = u_dut.tag_q;
+    assign probe_ref        = u_dut.referenced_q;
+    assign probe_com        = u_dut.committed_q;
+    assign probe_ret        = u_dut.retired_q;
+    assign probe_bias       = u_dut.bias_q;
+    assign probe_snap_valid = u_dut.snap_valid_q;
+    assign probe_snap_count = u_dut.snap_count;
+
+    // REFERENCE MODEL
+    // Entry state after the last rising edge (m_*) and after the coming one (n_*). A tag is the
+    // class bit above the register number.
+    bit m_valid[Entries];
+    bit m_zombie[Entries];
+    int m_tag[Entries];
+    int m_ref[Entries];
+    int m_com[Entries];
+    int m_ret[Entries];
+    int m_bias[Entries];
+    bit m_snap_valid[Snapshots][Entries];
+    int m_snap_stored[Snapshots][Entries];
+    int m_free;
+
+    bit n_valid[Entries];
+    bit n_zombie[Entries];
+    int n_tag[Entries];
+    int n_ref[Entries];
+    int n_com[Entries];
+    int n_ret[Entries];
+    int n_bias[Entries];
+    bit n_snap_valid[Snapshots][Entries];
+    int n_snap_stored[Snapshots][Entries];
+    int n_free;
+
+    // Expected outputs of the cycle
+    bit x_decline[W];
+    bit x_saturated[W];
+    bit x_release[W];
+    bit x_trim;
+    int x_trim_entry;
+    bit x_hint_clear;
+    int x_zombie_entry;
+
+    // Facts of the cycle, for coverage
+    bit f_commit_freed[Entries];
+    int f_commit_count[Entries];
+    int f_share_count[Entries];
+    int f_walk_count[Entries];
+    bit f_trim_skipped;
+
+    // STIMULUS STATE
+    longint unsigned rng;
+    int pool_tag[Pool];
+    int recovery_left;
+    bit after_reset;
+    bit in_reset;
+    bit done;
+    int phase;
+    int phase_left;
+
+    // COVERAGE
+    int resets;
+    int first_cycle_shares;
+    int grouped_allocations;
+    int grouped_increments;
+    int declines_saturated;
+    int declines_full;
+    int commit_past_limit;
+    int commit_all_lanes_one_entry;
+    int commit_with_share;
+    int capture_with_commit_free;
+    int capture_with_drop;
+    int restores;
+    int restore_zombies;
+    int restore_frees;
+    int restore_wrapped;
+    int walk_decrements;
+    int walk_frees;
+    int walk_zombies;
+    int trims;
+    int trim_frees;
+    int trim_skips;
+    int bias_wraps;
+    int hint_clears;
+    int zombies_taken;
+    int full_cycles;
+    int releases;
+    int retires;
+
+    function automatic int draw(int bound);
+      rng = rng ^ (rng << 13);
+      rng = rng ^ (rng >> 7);
+      rng = rng ^ (rng << 17);
+      return (bound <= 0) ? 0 : int'(rng % longint'(bound));
+    endfunction
+
+    function automatic bit chance(int percent);
+      return draw(100) < percent;
+    endfunction
+
+    function automatic int tag_of(logic fp, logic [PregBits-1:0] preg);
+      return (int'(fp) << PregBits) | int'(preg);
+    endfunction
+
+    function automatic int wrap(int value);
+      return ((value % Wrap) + Wrap) % Wrap;
+    endfunction
+
+    function automatic int find_live(int tag);
+      for (int e = 0; e < Entries; e++) begin
+        if (m_valid[e] && m_tag[e] == tag) return e;
+      end
+      return -1;
+    endfunction
+
+    function automatic bit is_zombie_tag(int tag);
+      for (int e = 0; e < Entries; e++) begin
+        if (m_zombie[e] && m_tag[e] == tag) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function automatic void model_reset();
+      for (int e = 0; e < Entries; e++) begin
+        m_valid[e]  = 1'b0;
+        m_zombie[e] = 1'b0;
+        m_tag[e]    = 0;
+        m_ref[e]    = 0;
+        m_com[e]    = 0;
+        m_ret[e]    = 0;
+        m_bias[e]   = 0;
+        for (int s = 0; s < Snapshots; s++) begin
+          m_snap_valid[s][e]  = 1'b0;
+          m_snap_stored[s][e] = 0;
+        end
+      end
+      m_free = Entries;
+      recovery_left = 0;
+      phase_left = 0;
+    endfunction
+
+    // One cycle of the buffer by the rules of the specification, request by request, from the
+    // inputs now driven.
+    function automatic void model_eval();
+      int order[W];
+      int distinct;
+      int alloc_port[$];
+      int free_list[$];
+      int walk_count[Entries];
+      int share_count[Entries];
+      int young_count[Entries];  // shares of slots younger than the snapshot slot
+      int commit_count[Entries];
+      bit commit_freed[Entries];
+      bit named[Entries];
+      bit trim_allowed;
+      int trim_entry;
+      int first_trim_candidate;
+
+      for (int e = 0; e < Entries; e++) begin
+        n_valid[e] = m_valid[e];
+        n_zombie[e] = m_zombie[e];
+        n_tag[e] = m_tag[e];
+        n_ref[e] = m_ref[e];
+        n_com[e] = m_com[e];
+        n_ret[e] = m_ret[e];
+        n_bias[e] = m_bias[e];
+        walk_count[e] = 0;
+        share_count[e] = 0;
+        young_count[e] = 0;
+        commit_count[e] = 0;
+        commit_freed[e] = 1'b0;
+        named[e] = 1'b0;
+        for (int s = 0; s < Snapshots; s++) begin
+          n_snap_valid[s][e]  = m_snap_valid[s][e];
+          n_snap_stored[s][e] = m_snap_stored[s][e];
+        end
+      end
+
+      // Shares, with declines
+      distinct = 0;
+      for (int i = 0; i < W; i++) begin
+        x_decline[i] = 1'b0;
+        x_saturated[i] = 1'b0;
+        order[i] = 0;
+        if (share_valid[i]) begin
+          int tag;
+          int first;
+          int rank;
+          int entry;
+          bit full;
+          bit saturated;
+          tag   = tag_of(share_fp[i], share_preg[i]);
+          first = i;
+          rank  = 1;
+          for (int j = 0; j < i; j++) begin
+            if (share_valid[j] && tag_of(share_fp[j], share_preg[j]) == tag) begin
+              if (first == i) first = j;
+              rank++;
+            end
+          end
+          entry = share_new[i] ? -1 : find_live(tag);
+          full  = 1'b0;
+          if (entry >= 0) begin
+            saturated = m_ref[entry] + rank > Limit;
+            named[entry] = 1'b1;
+            if (share_apply) share_count[entry]++;
+            if (share_apply && i > int'(snap_slot)) young_count[entry]++;
+          end else begin
+            if (first == i) begin
+              distinct++;
+              order[i] = distinct;
+              alloc_port.push_back(i);
+            end
+            full = order[first] > m_free;
+            saturated = rank > Limit;
+          end
+          x_decline[i]   = full || saturated;
+          x_saturated[i] = !full && saturated;
+        end
+      end
+
+      // Walk decrements
+      for (int i = 0; i < W; i++) begin
+        if (unshare_valid[i]) begin
+          int entry;
+          entry = find_live(tag_of(unshare_fp[i], unshare_preg[i]));
+          if (entry >= 0) begin
+            walk_count[entry]++;
+            named[entry] = 1'b1;
+          end
+        end
+      end
+
+      // Commit lanes
+      for (int l = 0; l < W; l++) begin
+        if (commit_valid[l]) begin
+          int entry;
+          entry = find_live(tag_of(commit_fp[l], commit_preg[l]));
+          if (entry >= 0) begin
+            commit_count[entry]++;
+            named[entry] = 1'b1;
+          end
+        end
+      end
+      for (int e = 0; e < Entries; e++) begin
+        commit_freed[e] = m_valid[e] && m_com[e] + commit_count[e] > m_ref[e];
+      end
+      for (int l = 0; l < W; l++) begin
+        x_release[l] = 1'b0;
+        if (commit_valid[l]) begin
+          int tag;
+          int entry;
+          bit youngest;
+          tag = tag_of(commit_fp[l], commit_preg[l]);
+          entry = find_live(tag);
+          youngest = 1'b1;
+          for (int k = l + 1; k < W; k++) begin
+            if (commit_valid[k] && tag_of(commit_fp[k], commit_preg[k]) == tag) youngest = 1'b0;
+          end
+          x_release[l] = (entry < 0) || (commit_freed[entry] && youngest);
+        end
+      end
+
+      // Retire
+      if (retire_valid) begin
+        int entry;
+        entry = find_live(tag_of(retire_fp, retire_preg));
+        if (entry >= 0) begin
+          n_ret[entry] = m_ret[entry] + 1;
+          named[entry] = 1'b1;
+        end
+      end
+
+      // Trim
+      trim_allowed = !snap_capture && !restore && !recovering;
+      trim_entry = -1;
+      first_trim_candidate = -1;
+      for (int e = 0; e < Entries; e++) begin
+        if (m_valid[e] && m_com[e] >= 1 && m_ret[e] >= 1) begin
+          if (first_trim_candidate < 0) first_trim_candidate = e;
+          if (!named[e] && trim_entry < 0) trim_entry = e;
+        end
+      end
+      if (!trim_allowed) trim_entry = -1;
+      x_trim = trim_entry >= 0;
+      x_trim_entry = trim_entry;
+      f_trim_skipped = trim_allowed && first_trim_candidate >= 0 && first_trim_candidate != trim_entry;
+
+      // Counters and the restore and walk rule
+      x_hint_clear = 1'b0;
+      for (int e = 0; e < Entries; e++) begin
+        if (m_valid[e]) begin
+          int r;
+          int c;
+          bit trimmed;
+          trimmed = (e == trim_entry);
+          r = m_ref[e];
+          if (restore) begin
+            r = m_snap_valid[restore_id][e] ? wrap(m_snap_stored[restore_id][e] - m_bias[e]) : 0;
+          end
+          r = r - walk_count[e] + share_count[e] - int'(trimmed);
+          c = m_com[e] + commit_count[e] - int'(trimmed);
+          if (trimmed) n_ret[e] = n_ret[e] - 1;
+          n_bias[e] = wrap(m_bias[e] + int'(trimmed));
+          if (m_ref[e] == Limit && r != Limit && (restore || walk_count[e] > 0 || trimmed)) begin
+            x_hint_clear = 1'b1;
+          end
+          n_ref[e] = wrap(r);
+          n_com[e] = c;
+          if (commit_freed[e]) begin
+            n_valid[e] = 1'b0;
+          end else if (r == 0 && c == 0) begin
+            n_valid[e] = 1'b0;
+          end else if (c > r) begin
+            n_valid[e]  = 1'b0;
+            n_zombie[e] = 1'b1;
+          end
+        end
+      end
+
+      // Allocation into the lowest entries free at the start of the cycle
+      for (int e = 0; e < Entries; e++) begin
+        if (!m_valid[e] && !m_zombie[e]) free_list.push_back(e);
+      end
+      if (share_apply) begin
+        for (int k = 0; k < alloc_port.size(); k++) begin
+          int port;
+          int entry;
+          int size;
+          port  = alloc_port[k];
+          entry = free_list[k];
+          if (entry >= Entries) fail("allocation past the last entry");
+          size = 0;
+          for (int j = port; j < W; j++) begin
+            if (share_valid[j] && tag_of(
+                    share_fp[j], share_preg[j]
+                ) == tag_of(
+                    share_fp[port], share_preg[port]
+                )) begin
+              size++;
+            end
+          end
+          for (int j = port; j < W; j++) begin
+            if (j > int'(snap_slot) && share_valid[j] && tag_of(
+                    share_fp[j], share_preg[j]
+                ) == tag_of(
+                    share_fp[port], share_preg[port]
+                )) begin
+              young_count[entry]++;
+            end
+          end
+          n_valid[entry] = 1'b1;
+          n_tag[entry]   = tag_of(share_fp[port], share_preg[port]);
+          n_ref[entry]   = size;
+          n_com[entry]   = 0;
+          n_ret[entry]   = 0;
+          n_bias[entry]  = 0;
+        end
+      end
+
+      // Zombie release
+      x_zombie_entry = -1;
+      for (int e = 0; e < Entries; e++) begin
+        if (m_zombie[e] && x_zombie_entry < 0) x_zombie_entry = e;
+      end
+      if (zombie_taken && x_zombie_entry >= 0) n_zombie[x_zombie_entry] = 1'b0;
+
+      // Snapshots
+      for (int e = 0; e < Entries; e++) begin
+        if (m_valid[e] && !n_valid[e]) begin
+          for (int s = 0; s < Snapshots; s++) n_snap_valid[s][e] = 1'b0;
+        end
+      end
+      if (snap_capture) begin
+        for (int e = 0; e < Entries; e++) begin
+          // Shares of slots younger than the branch are not in the snapshot
+          n_snap_valid[snap_id][e]  = n_valid[e] && !(!m_valid[e] && n_ref[e] == young_count[e]);
+          n_snap_stored[snap_id][e] = wrap(n_ref[e] - young_count[e] + n_bias[e]);
+        end
+      end
+
+      n_free = 0;
+      for (int e = 0; e < Entries; e++) begin
+        if (!n_valid[e] && !n_zombie[e]) n_free++;
+      end
+
+      for (int e = 0; e < Entries; e++) begin
+        f_commit_freed[e] = commit_freed[e];
+        f_commit_count[e] = commit_count[e];
+        f_share_count[e]  = share_count[e];
+        f_walk_count[e]   = walk_count[e];
+      end
+    endfunction
+
+    function automatic void model_commit();
+      for (int e = 0; e < Entries; e++) begin
+        m_valid[e] = n_valid[e];
+        m_zombie[e] = n_zombie[e];
+        m_tag[e] = n_tag[e];
+        m_ref[e] = n_ref[e];
+        m_com[e] = n_com[e];
+        m_ret[e] = n_ret[e];
+        m_bias[e] = n_bias[e];
+        for (int s = 0; s < Snapshots; s++) begin
+          m_snap_valid[s][e]  = n_snap_valid[s][e];
+          m_snap_stored[s][e] = n_snap_stored[s][e];
+        end
+      end
+      m_free = n_free;
+    endfunction
+
+    // A cycle the protocol allows: every live entry keeps retired at or below referenced, and a
+    // build without memory bypassing makes no zombie.
+    function automatic bit legal_next();
+      for (int e = 0; e < Entries; e++) begin
+        if (n_valid[e] && (n_ret[e] > n_ref[e] || n_com[e] > n_ref[e])) return 1'b0;
+        if (!Zombies && n_zombie[e]) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // CHECKS
+    function automatic void fail(string text);
+      $fatal(1, "env %0d cycle %0d: %s", g, cycle, text);
+    endfunction
+
+    function automatic void check_state();
+      if (int'(free_entries) != m_free) begin
+        fail($sformatf("free_entries_o %0d, expected %0d", free_entries, m_free));
+      end
+      for (int e = 0; e < Entries; e++) begin
+        if (probe_valid[e] !== m_valid[e] || probe_zombie[e] !== m_zombie[e]) begin
+          fail($sformatf(
+               "entry %0d valid %b zombie %b, expected %b %b",
+               e,
+               probe_valid[e],
+               probe_zombie[e],
+               m_valid[e],
+               m_zombie[e]
+               ));
+        end
+        if ((m_valid[e] || m_zombie[e]) && int'(probe_tag[e]) != m_tag[e]) begin
+          fail($sformatf("entry %0d tag %0h, expected %0h", e, probe_tag[e], m_tag[e]));
+        end
+        if (m_valid[e] && (int'(probe_ref[e]) != m_ref[e]
+            || int'(probe_com[e]) != m_com[e] || int'(probe_ret[e]) != m_ret[e]
+            || int'(probe_bias[e]) != m_bias[e])) begin
+          fail($sformatf(
+               "entry %0d counters %0d %0d %0d bias %0d, expected %0d %0d %0d bias %0d",
+               e,
+               probe_ref[e],
+               probe_com[e],
+               probe_ret[e],
+               probe_bias[e],
+               m_ref[e],
+               m_com[e],
+               m_ret[e],
+               m_bias[e]
+               ));
+        end
+        for (int s = 0; s < Snapshots; s++) begin
+          if (probe_snap_valid[s][e] !== m_snap_valid[s][e]) begin
+            fail($sformatf(
+                 "snapshot %0d entry %0d valid %b, expected %b",
+                 s,
+                 e,
+                 probe_snap_valid[s][e],
+                 m_snap_valid[s][e]
+                 ));
+          end
+          if (m_snap_valid[s][e] && int'(probe_snap_count[s][e]) != m_snap_stored[s][e]) begin
+            fail($sformatf(
+                 "snapshot %0d entry %0d holds %0d, expected %0d",
+                 s,
+                 e,
+                 probe_snap_count[s][e],
+                 m_snap_stored[s][e]
+                 ));
+          end
+        end
+      end
+    endfunction
+
+    function automatic void check_outputs();
+      for (int i = 0; i < W; i++) begin
+        if (share_decline[i] !== x_decline[i] || share_saturated[i] !== x_saturated[i]) begin
+          fail($sformatf(
+               "share port %0d decline %b saturated %b, expected %b %b",
+               i,
+               share_decline[i],
+               share_saturated[i],
+               x_decline[i],
+               x_saturated[i]
+               ));
+        end
+        if (commit_release[i] !== (commit_valid[i] && x_release[i])) begin
+          fail($sformatf(
+               "commit lane %0d release %b, expected %b", i, commit_release[i], x_release[i]));
+        end
+      end
+      if (trim !== x_trim) fail($sformatf("trim_o %b, expected %b", trim, x_trim));
+      if (hint_clear !== x_hint_clear) begin
+        fail($sformatf("hint_clear_o %b, expected %b", hint_clear, x_hint_clear));
+      end
+      if (zombie_valid !== (x_zombie_entry >= 0)) begin
+        fail($sformatf("zombie_valid_o %b, expected %b", zombie_valid, x_zombie_entry >= 0));
+      end
+      if (x_zombie_entry >= 0 && tag_of(zombie_fp, zombie_preg) != m_tag[x_zombie_entry]) begin
+        fail($sformatf(
+             "zombie register %0h, expected %0h",
+             tag_of(
+                 zombie_fp, zombie_preg
+             ),
+             m_tag[x_zombie_entry]
+             ));
+      end
+    endfunction
+
+    // STIMULUS
+    function automatic void drive_idle();
+      share_valid   = '0;
+      share_fp      = '0;
+      share_preg    = '0;
+      share_new     = '0;
+      share_apply   = 1'b0;
+      unshare_valid = '0;
+      unshare_fp    = '0;
+      unshare_preg  = '0;
+      commit_valid  = '0;
+      commit_fp     = '0;
+      commit_preg   = '0;
+      retire_valid  = 1'b0;
+      retire_fp     = 1'b0;
+      retire_preg   = '0;
+      zombie_taken  = 1'b0;
+      snap_capture  = 1'b0;
+      snap_id       = '0;
+      snap_slot     = SlotBits'(W - 1);
+      restore       = 1'b0;
+      restore_id    = '0;
+      recovering    = 1'b0;
+    endfunction
+
+    // Inputs are random while the buffer is in reset, which must ignore them.
+    function automatic void drive_noise();
+      share_valid   = W'(draw(1 << W));
+      share_new     = W'(draw(1 << W));
+      share_apply   = 1'(draw(2));
+      unshare_valid = W'(draw(1 << W));
+      commit_valid  = W'(draw(1 << W));
+      for (int i = 0; i < W; i++) begin
+        share_fp[i]     = 1'(draw(2));
+        share_preg[i]   = PregBits'(draw(1 << PregBits));
+        unshare_fp[i]   = 1'(draw(2));
+        unshare_preg[i] = PregBits'(draw(1 << PregBits));
+        commit_fp[i]    = 1'(draw(2));
+        commit_preg[i]  = PregBits'(draw(1 << PregBits));
+      end
+      retire_valid = 1'(draw(2));
+      retire_fp    = 1'(draw(2));
+      retire_preg  = PregBits'(draw(1 << PregBits));
+      zombie_taken = 1'(draw(2));
+      snap_capture = 1'(draw(2));
+      snap_id      = SnapBits'(draw(Snapshots));
+      snap_slot    = SlotBits'(draw(W));
+      restore      = 1'(draw(2));
+      restore_id   = SnapBits'(draw(Snapshots));
+      recovering   = 1'(draw(2));
+    endfunction
+
+    function automatic void set_share(int port, int tag, bit is_new);
+      share_valid[port] = 1'b1;
+      share_fp[port]    = tag[PregBits];
+      share_preg[port]  = PregBits'(tag);
+      share_new[port]   = is_new;
+    endfunction
+
+    function automatic void set_unshare(int port, int tag);
+      unshare_valid[port] = 1'b1;
+      unshare_fp[port]    = tag[PregBits];
+      unshare_preg[port]  = PregBits'(tag);
+    endfunction
+
+    function automatic void set_commit(int lane, int tag);
+      commit_valid[lane] = 1'b1;
+      commit_fp[lane]    = tag[PregBits];
+      commit_preg[lane]  = PregBits'(tag);
+    endfunction
+
+    function automatic void set_retire(int tag);
+      retire_valid = 1'b1;
+      retire_fp    = tag[PregBits];
+      retire_preg  = PregBits'(tag);
+    endfunction
+
+    function automatic bit tag_in_use(int tag);
+      return find_live(tag) >= 0 || is_zombie_tag(tag);
+    endfunction
+
+    // A register of the pool that has no entry and no zombie.
+    function automatic int unused_tag();
+      for (int tries = 0; tries < 4 * Pool; tries++) begin
+        int tag;
+        tag = pool_tag[draw(Pool)];
+        if (!tag_in_use(tag)) return tag;
+      end
+      return -1;
+    endfunction
+
+    function automatic int live_entry();
+      int live[$];
+      for (int e = 0; e < Entries; e++) begin
+        if (m_valid[e]) live.push_back(e);
+      end
+      return (live.size() == 0) ? -1 : live[draw(live.size())];
+    endfunction
+
+    function automatic bit share_names(int tag);
+      for (int i = 0; i < W; i++) begin
+        if (share_valid[i] && tag_of(share_fp[i], share_preg[i]) == tag) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Phases: 0 mixed, 1 share-heavy (fills the buffer and saturates), 2 commit-heavy (drains),
+    // 3 recovery-heavy, 4 long-lived registers moved again and again (trims and bias wrap)
+    function automatic int share_percent();
+      case (phase)
+        1: return 90;
+        2: return 25;
+        3: return 40;
+        4: return 60;
+        default: return 60;
+      endcase
+    endfunction
+
+    function automatic void choose_shares();
+      int requests;
+      int tags[$];
+      bit news[$];
+      if (!after_reset && !chance(share_percent())) return;
+      requests = 1 + draw(W);
+      for (int k = 0; k < requests; k++) begin
+        int port;
+        int tag;
+        bit is_new;
+        port = draw(W);
+        if (share_valid[port]) continue;
+        is_new = 1'b0;
+        if (tags.size() > 0 && chance(35)) begin
+          int pick;
+          pick = draw(tags.size());
+          tag = tags[pick];
+          is_new = news[pick];
+        end else if (phase == 4 || chance(55)) begin
+          int entry;
+          entry = (phase == 4) ? ((m_valid[0]) ? 0 : live_entry()) : live_entry();
+          tag   = (entry >= 0) ? m_tag[entry] : unused_tag();
+        end else begin
+          tag = unused_tag();
+          is_new = chance(30);
+        end
+        if (tag < 0) continue;
+        if (find_live(tag) < 0) begin
+          // A register without an entry keeps one new flag for all its requests.
+          for (int t = 0; t < tags.size(); t++) begin
+            if (tags[t] == tag) is_new = news[t];
+          end
+        end else begin
+          is_new = 1'b0;
+        end
+        tags.push_back(tag);
+        news.push_back(is_new);
+        set_share(port, tag, is_new);
+      end
+    endfunction
+
+    // Commits name live mappings only: at most referenced + 1 - committed of an entry, and no
+    // more than referenced - committed of an entry that a share names in the same cycle.
+    function automatic void choose_commits();
+      int lanes;
+      int used[Entries];
+      int loose[$];
+      int percent;
+      percent = (phase == 2) ? 85 : (phase == 1 ? 25 : 55);
+      if (!chance(percent)) return;
+      for (int e = 0; e < Entries; e++) used[e] = 0;
+      lanes = 1 + draw(W);
+      for (int k = 0; k < lanes; k++) begin
+        int lane;
+        int entry;
+        lane = draw(W);
+        if (commit_valid[lane]) continue;
+        entry = (phase == 4 && m_valid[0] && chance(60)) ? 0 : live_entry();
+        if (entry >= 0 && chance(75)) begin
+          int room;
+          room = m_ref[entry] + 1 - m_com[entry];
+          if (share_names(m_tag[entry])) room = m_ref[entry] - m_com[entry];
+          if (used[entry] < room) begin
+            used[entry]++;
+            set_commit(lane, m_tag[entry]);
+          end
+        end else begin
+          int tag;
+          bit clash;
+          tag = unused_tag();
+          if (tag < 0 || share_names(tag)) continue;
+          clash = 1'b0;
+          foreach (loose[t]) clash |= loose[t] == tag;
+          if (clash) continue;
+          loose.push_back(tag);
+          set_commit(lane, tag);
+        end
+      end
+    endfunction
+
+    function automatic void choose_retire();
+      int entry;
+      if (!chance(phase == 4 ? 70 : 35)) return;
+      entry = (phase == 4 && m_valid[0]) ? 0 : live_entry();
+      if (entry >= 0 && m_ret[entry] < m_ref[entry]) set_retire(m_tag[entry]);
+    endfunction
+
+    function automatic void choose_walk();
+      int ports;
+      int used  [Entries];
+      for (int e = 0; e < Entries; e++) used[e] = 0;
+      ports = 1 + draw(W);
+      for (int k = 0; k < ports; k++) begin
+        int port;
+        int entry;
+        port  = draw(W);
+        entry = live_entry();
+        if (unshare_valid[port] || entry < 0) continue;
+        if (used[entry] < m_ref[entry]) begin
+          used[entry]++;
+          set_unshare(port, m_tag[entry]);
+        end
+      end
+    endfunction
+
+    function automatic void clear_recovery();
+      restore       = 1'b0;
+      unshare_valid = '0;
+    endfunction
+
+    // One cycle: choose inputs from the model state, keep them legal, and work out the expected
+    // outputs and next state.
+    function automatic void step();
+      bit declined;
+
+      drive_idle();
+      if (phase_left == 0) begin
+        phase = draw(5);
+        phase_left = 50 + draw(400);
+      end
+      phase_left--;
+
+      // Recovery: a restore or walk cycles, no shares while it lasts
+      if (recovery_left == 0 && !after_reset && chance(phase == 3 ? 12 : 2)) begin
+        recovery_left = 1 + draw(5);
+        recovering = 1'b1;
+        if (chance(60)) begin
+          restore = 1'b1;
+          restore_id = SnapBits'(draw(Snapshots));
+        end else begin
+          choose_walk();
+        end
+      end else if (recovery_left > 0) begin
+        recovery_left--;
+        recovering = 1'b1;
+        if (recovery_left > 0 && chance(70)) choose_walk();
+      end else begin
+        choose_shares();
+      end
+
+      choose_commits();
+      choose_retire();
+      for (int e = 0; e < Entries; e++) begin
+        if (m_zombie[e]) zombie_taken = chance(50);
+      end
+
+      model_eval();
+      if (!legal_next()) begin
+        // Another snapshot, then no recovery step, then no retire
+        for (int tries = 0; tries < Snapshots && restore && !legal_next(); tries++) begin
+          restore_id = SnapBits'((int'(restore_id) + 1) % Snapshots);
+          model_eval();
+        end
+        if (!legal_next()) begin
+          clear_recovery();
+          model_eval();
+        end
+        if (!legal_next()) begin
+          retire_valid = 1'b0;
+          model_eval();
+        end
+        if (!legal_next()) fail("no legal stimulus found");
+      end
+
+      // The group completes only without a decline, and then it may take a snapshot.
+      declined = 1'b0;
+      for (int i = 0; i < W; i++) declined |= x_decline[i];
+      if (!declined && !restore && unshare_valid == '0 && (after_reset || chance(85))) begin
+        share_apply = share_valid != '0;
+        if (chance(30)) begin
+          snap_capture = 1'b1;
+          snap_id = SnapBits'(draw(Snapshots));
+        end
+        model_eval();
+        if (!legal_next()) begin
+          snap_capture = 1'b0;
+          share_apply  = 1'b0;
+          model_eval();
+        end
+      end
+    endfunction
+
+    // DIRECTED CASES
+    // Each case is a list of cycles of inputs set by hand and checked against the model.
+    int directed_step;
+
+    function automatic void directed_cycle(int index);
+      int a;
+      int b;
+      a = pool_tag[0];
+      b = pool_tag[1];
+      drive_idle();
+      case (index)
+        // Six commits of one entry carry committed from 2 to 8.
+        0: for (int i = 0; i < W; i++) set_share(i, a, 1'b0);
+        1: set_share(0, a, 1'b0);
+        2: set_share(3, a, 1'b0);  // declined for saturation
+        3: begin
+          set_commit(1, a);
+          set_commit(4, a);
+        end
+        4: for (int l = 0; l < W; l++) set_commit(l, a);
+        // A capture in the cycle commit frees an entry, then the entry is reused and restored.
+        5: set_share(2, a, 1'b1);
+        6: set_commit(0, a);
+        7: begin
+          set_commit(5, a);
+          snap_capture = 1'b1;
+          snap_id = '0;
+        end
+        8: set_share(1, b, 1'b0);
+        9: begin
+          restore = 1'b1;
+          recovering = 1'b1;
+        end
+        default: ;
+      endcase
+      share_apply = (share_valid != '0) && index != 2;
+      model_eval();
+    endfunction
+
+    // COVERAGE
+    function automatic void observe();
+      int grouped;
+      bit dropped;
+      bit committed_free;
+      if (share_apply) begin
+        for (int i = 0; i < W; i++) begin
+          grouped = 0;
+          for (int j = 0; j < W; j++) begin
+            if (share_valid[i] && share_valid[j] && j != i && tag_of(
+                    share_fp[i], share_preg[i]
+                ) == tag_of(
+                    share_fp[j], share_preg[j]
+                )) begin
+              grouped++;
+            end
+          end
+          if (grouped > 0) begin
+            if (find_live(tag_of(share_fp[i], share_preg[i])) >= 0) grouped_increments++;
+            else grouped_allocations++;
+          end
+        end
+        if (after_reset) first_cycle_shares++;
+      end
+      for (int i = 0; i < W; i++) begin
+        if (x_decline[i] && x_saturated[i]) declines_saturated++;
+        if (x_decline[i] && !x_saturated[i]) declines_full++;
+      end
+      dropped = 1'b0;
+      committed_free = 1'b0;
+      for (int e = 0; e < Entries; e++) begin
+        if (m_valid[e] && m_com[e] + f_commit_count[e] > Limit) commit_past_limit++;
+        if (f_commit_count[e] == W) commit_all_lanes_one_entry++;
+        if (f_commit_count[e] > 0 && f_share_count[e] > 0) commit_with_share++;
+        if (f_commit_freed[e]) committed_free = 1'b1;
+        if (m_valid[e] && !n_valid[e]) dropped = 1'b1;
+        if (f_walk_count[e] > 0) begin
+          walk_decrements++;
+          if (!n_valid[e] && !n_zombie[e]) walk_frees++;
+          if (n_zombie[e] && !m_zombie[e]) walk_zombies++;
+        end
+        if (restore && m_valid[e]) begin
+          if (n_zombie[e] && !m_zombie[e]) restore_zombies++;
+          if (!n_valid[e] && !n_zombie[e] && !f_commit_freed[e]) restore_frees++;
+          if (m_snap_valid[restore_id][e] && m_snap_stored[restore_id][e] < m_bias[e]) begin
+            restore_wrapped++;
+          end
+        end
+        if (e == x_trim_entry) begin
+          trims++;
+          if (!n_valid[e]) trim_frees++;
+          if (m_bias[e] == Limit) bias_wraps++;
+        end
+      end
+      if (snap_capture && committed_free) capture_with_commit_free++;
+      if (snap_capture && dropped) capture_with_drop++;
+      if (restore) restores++;
+      if (f_trim_skipped) trim_skips++;
+      if (x_hint_clear) hint_clears++;
+      if (zombie_taken && x_zombie_entry >= 0) zombies_taken++;
+      if (m_free == 0) full_cycles++;
+      if (retire_valid) retires++;
+      for (int l = 0; l < W; l++) begin
+        if (commit_valid[l] && x_release[l]) releases++;
+      end
+    endfunction
+
+    int uncovered;
+
+    function automatic void require(int count, string what);
+      if (count == 0) begin
+        $display("env %0d: never covered: %s", g, what);
+        uncovered++;
+      end
+    endfunction
+
+    function automatic void report();
+      $display("env %0d: %0d restores, %0d walk decrements, %0d trims, %0d bias wraps", g,
+               restores, walk_decrements, trims, bias_wraps);
+      $display("env %0d: %0d saturated and %0d full declines, %0d full cycles, %0d zombies taken",
+               g, declines_saturated, declines_full, full_cycles, zombies_taken);
+      $display("env %0d: %0d hint clears, %0d releases, %0d retires", g, hint_clears, releases,
+               retires);
+      require(resets >= 3 ? 1 : 0, "three resets");
+      require(first_cycle_shares >= 2 ? 1 : 0, "shares applied in the first cycle after reset");
+      require(grouped_allocations, "a group of shares allocating one entry");
+      require(grouped_increments, "a group of shares on a matched entry");
+      require(declines_saturated, "a decline for saturation");
+      require(declines_full, "a decline for a full buffer");
+      require(commit_past_limit, "a commit carrying committed past the limit");
+      require(commit_with_share, "commit and share on one entry in one cycle");
+      require(capture_with_commit_free, "a capture in the cycle commit frees an entry");
+      require(capture_with_drop, "a capture in a cycle that drops an entry");
+      require(restore_frees, "a restore that frees an entry");
+      require(restore_wrapped, "a restore of a stored value below the bias");
+      require(walk_decrements, "walk decrements");
+      require(walk_frees, "a walk that frees an entry");
+      require(trims, "trims");
+      require(trim_frees, "a trim that frees an entry");
+      require(trim_skips, "a trim candidate skipped because a port names it");
+      require(bias_wraps, "a bias wrapping past the limit");
+      require(hint_clears, "hint_clear_o");
+      require(full_cycles, "a full buffer");
+      if (W == 6) require(commit_all_lanes_one_entry, "six commit lanes on one entry");
+      if (Zombies) begin
+        require(restore_zombies, "a restore that makes a zombie");
+        require(zombies_taken, "a zombie taken");
+        require(walk_zombies, "a walk that makes a zombie");
+      end
+      if (uncovered != 0) fail($sformatf("%0d cases never covered", uncovered));
+    endfunction
+
+    assign env_done[g] = done;
+
+    // State is checked at the falling edge, the next inputs are driven at once, and the outputs
+    // are checked a time unit later against the model.
+    initial begin
+      done = 1'b0;
+      in_reset = 1'b0;
+      after_reset = 1'b0;
+      resets = 0;
+      uncovered = 0;
+      first_cycle_shares = 0;
+      grouped_allocations = 0;
+      grouped_increments = 0;
+      declines_saturated = 0;
+      declines_full = 0;
+      commit_past_limit = 0;
+      commit_all_lanes_one_entry = 0;
+      commit_with_share = 0;
+      capture_with_commit_free = 0;
+      capture_with_drop = 0;
+      restores = 0;
+      restore_zombies = 0;
+      restore_frees = 0;
+      restore_wrapped = 0;
+      walk_decrements = 0;
+      walk_frees = 0;
+      walk_zombies = 0;
+      trims = 0;
+      trim_frees = 0;
+      trim_skips = 0;
+      bias_wraps = 0;
+      hint_clears = 0;
+      zombies_taken = 0;
+      full_cycles = 0;
+      releases = 0;
+      retires = 0;
+      x_zombie_entry = -1;
+      directed_step = Directed ? 0 : -1;
+      drive_idle();
+      model_reset();
+      @(negedge clk);
+      rng = (seed + 1) * 64'h9e37_79b9_7f4a_7c15 + longint'(g + 1);
+      if (rng == 0) rng = 1;
+      for (int k = 0; k < Pool; k++) begin
+        // Both classes, and never the integer zero register
+        pool_tag[k] = ((k % 2) << PregBits) | (1 + k / 2);
+      end
+      repeat (Cycles) begin
+        if (!rst_n) begin
+          model_reset();
+          check_state();
+          drive_noise();
+          after_reset = 1'b1;
+          if (!in_reset) resets++;
+          in_reset = 1'b1;
+        end else begin
+          in_reset = 1'b0;
+          check_state();
+          if (directed_step >= 0 && directed_step < 10) begin
+            directed_cycle(directed_step);
+            directed_step++;
+          end else begin
+            step();
+          end
+          #1;
+          check_outputs();
+          observe();
+          model_commit();
+          after_reset = 1'b0;
+        end
+        @(negedge clk);
+      end
+      report();
+      done = 1'b1;
+    end
+  end
+
+endmodule
