@@ -49,6 +49,7 @@ module rmr_commit_map
   localparam int unsigned IntArch = Cfg.IntArchRegs;
   localparam int unsigned FpArch = Cfg.FpArchRegs;
   localparam int unsigned ArchBits = rmr_arch_bits(Cfg);
+  localparam bit Sharing = rmr_sharing(Cfg);
 
   // HANDSHAKE
   logic ready_q;
@@ -123,6 +124,12 @@ module rmr_commit_map
   end
 
   // RELEASES
+  // With sharing, the buffer answers in the same cycle whether an old mapping is released, and
+  // a lane left idle by the commit takes a zombie register. Only an AND and an OR follow the
+  // buffer's answer, because the buffer's match and free test fill most of the C2 cycle.
+  logic [W-1:0] int_zombie_lane;
+  logic [W-1:0] fp_zombie_lane;
+
   always_comb begin
     for (int slot = 0; slot < W; slot++) begin
       c2_write[slot] = c2_commit_q[slot] && c2_entry_q[slot].rd_valid;
@@ -135,6 +142,15 @@ module rmr_commit_map
       int_release_preg_o[slot] = c2_entry_q[slot].old_preg;
       fp_release_valid_o[slot] = c2_fp_write[slot];
       fp_release_preg_o[slot] = c2_entry_q[slot].old_preg;
+
+      if (Sharing) begin
+        int_release_valid_o[slot] = (int_release_valid_o[slot] && share_commit_release_i[slot])
+            || int_zombie_lane[slot];
+        fp_release_valid_o[slot] = (fp_release_valid_o[slot] && share_commit_release_i[slot])
+            || fp_zombie_lane[slot];
+        if (int_zombie_lane[slot]) int_release_preg_o[slot] = zombie_preg_i;
+        if (fp_zombie_lane[slot]) fp_release_preg_o[slot] = zombie_preg_i;
+      end
     end
   end
 
@@ -188,6 +204,72 @@ module rmr_commit_map
   assign fp_map_o  = fp_map_q;
   assign busy_o    = c1_valid_q || (c2_commit_q != '0);
 
+  // SHARING
+  if (Sharing) begin : g_share
+    logic [W-1:0] int_old;  // an integer old mapping other than p0
+    logic [W-1:0] int_idle;
+    logic [W-1:0] fp_idle;
+    logic [W-1:0] int_last_idle;
+    logic [W-1:0] fp_last_idle;
+
+    // Every FP register counts, because the FP file has no zero register.
+    always_comb begin
+      for (int slot = 0; slot < W; slot++) begin
+        int_old[slot] = c2_int_write[slot] && (c2_entry_q[slot].old_preg != '0);
+        share_commit_valid_o[slot] = int_old[slot] || c2_fp_write[slot];
+        share_commit_fp_o[slot] = c2_entry_q[slot].rd_fp;
+        share_commit_preg_o[slot] = c2_entry_q[slot].old_preg;
+      end
+    end
+
+    // Retire of the oldest share
+    always_comb begin
+      share_retire_valid_o = 1'b0;
+      share_retire_fp_o    = 1'b0;
+      share_retire_preg_o  = '0;
+      for (int slot = W - 1; slot >= 0; slot--) begin
+        if (c2_commit_q[slot] && c2_entry_q[slot].share) begin
+          share_retire_valid_o = 1'b1;
+          share_retire_fp_o    = c2_entry_q[slot].rd_fp;
+          share_retire_preg_o  = c2_entry_q[slot].new_preg;
+        end
+      end
+    end
+
+    // Zombie lane
+    // The lane is chosen from the C2 registers alone, which keeps the zombie off the free-test
+    // path. A lane whose old mapping the buffer keeps is therefore not taken, although it
+    // releases nothing that cycle.
+    always_comb begin
+      int_idle      = ~int_old;
+      fp_idle       = ~c2_fp_write;
+      int_last_idle = '0;
+      fp_last_idle  = '0;
+      for (int slot = 0; slot < W; slot++) begin
+        if (int_idle[slot]) int_last_idle = W'(1) << slot;
+        if (fp_idle[slot]) fp_last_idle = W'(1) << slot;
+      end
+      int_zombie_lane = (zombie_valid_i && !zombie_fp_i) ? int_last_idle : '0;
+      fp_zombie_lane  = (zombie_valid_i && zombie_fp_i) ? fp_last_idle : '0;
+    end
+
+    assign zombie_taken_o = (int_zombie_lane | fp_zombie_lane) != '0;
+  end else begin : g_no_share
+    logic unused_share;
+
+    assign share_commit_valid_o = '0;
+    assign share_commit_fp_o    = '0;
+    assign share_commit_preg_o  = '0;
+    assign share_retire_valid_o = 1'b0;
+    assign share_retire_fp_o    = 1'b0;
+    assign share_retire_preg_o  = '0;
+    assign int_zombie_lane      = '0;
+    assign fp_zombie_lane       = '0;
+    assign zombie_taken_o       = 1'b0;
+    assign unused_share         = ^{share_commit_release_i, zombie_valid_i, zombie_fp_i,
+                                    zombie_preg_i};
+  end
+
   // Only the count is used here. PC, address and history feed predictor training, which
   // this release does not build.
   logic unused_commit_fields;
@@ -226,14 +308,28 @@ module rmr_commit_map
                           ? {1'b0, c2_entry_q[slot].rd} < (ArchBits + 1)'(FpArch)
                           : c2_entry_q[slot].rd != '0
                             && {1'b0, c2_entry_q[slot].rd} < (ArchBits + 1)'(IntArch)));
+
+    a_share_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(c2_commit_q[slot] && c2_entry_q[slot].share)
+      || (Sharing && c2_entry_q[slot].rd_valid && !c2_entry_q[slot].alloc));
+
+    a_release_source :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!int_release_valid_o[slot] || c2_int_write[slot] || int_zombie_lane[slot])
+      && (!fp_release_valid_o[slot] || c2_fp_write[slot] || fp_zombie_lane[slot]));
   end
 
-  assign share_commit_valid_o = '0;
-  assign share_commit_fp_o    = '0;
-  assign share_commit_preg_o  = '0;
-  assign share_retire_valid_o = 1'b0;
-  assign share_retire_fp_o    = 1'b0;
-  assign share_retire_preg_o  = '0;
-  assign zombie_taken_o       = 1'b0;
+  a_zombie_one_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({int_zombie_lane, fp_zombie_lane}) && (!zombie_taken_o || zombie_valid_i));
+
+  a_zombie_not_p0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(zombie_valid_i && !zombie_fp_i) || zombie_preg_i != '0);
+
+  // Only a bypass can leave a register whose every mapping has been overwritten and committed.
+  a_zombie_needs_bypass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) Cfg.MemByp || !zombie_valid_i);
 
 endmodule

@@ -64,6 +64,8 @@ module rmr_recovery
 );
 
   localparam int unsigned Snaps = Cfg.Snapshots;
+  localparam int unsigned Rows = Cfg.RobRows;
+  localparam bit Sharing = rmr_sharing(Cfg);
 
   typedef enum logic [1:0] {
     RecIdle      = 2'd0,
@@ -301,16 +303,13 @@ module rmr_recovery
     end
   end
 
-  // The new mapping is not needed to undo a slot.
-  logic [W-1:0][PregBits-1:0] unused_new_preg;
-  always_comb begin
-    for (int i = 0; i < W; i++) unused_new_preg[i] = walk_entry_i[i].new_preg;
-  end
-
   // OUTPUTS OF THE STATES
   logic exception_copy;
+  logic share_walk;  // the exception share walk holds the state after the copy
+  logic share_more;  // a row of the share walk is left for the next cycle
+  logic [RowBits-1:0] share_row_next;
 
-  assign exception_copy = (state_q == RecException) & ~commit_busy_i;
+  assign exception_copy = (state_q == RecException) & ~commit_busy_i & ~share_walk;
   assign restore_o      = (state_q == RecRestore) & restore_found;
   assign restore_id_o   = restore_id;
   assign copy_o         = exception_copy;
@@ -354,10 +353,88 @@ module rmr_recovery
       end
       RecException: begin
         state_d = commit_busy_i ? RecException : RecIdle;
+        if (share_more) begin
+          state_d    = RecException;
+          walk_row_d = share_row_next;
+        end
       end
       default: ;
     endcase
     if (accept) state_d = accept_exception ? RecException : RecRestore;
+  end
+
+  // SHARES
+  // The branch walk subtracts the shares of the slots it undoes. After an exception copy the
+  // share walk visits, youngest first, every row in flight with a share, one a cycle, and
+  // subtracts the shares of its slots not yet committed. It starts from the current tail, so
+  // rows that a branch walk has already undone are not subtracted again.
+  if (Sharing) begin : g_share
+    logic                 share_walk_q;
+    logic [CountBits-1:0] point_len_q;  // length of the point row before the copy cuts it
+    logic [  RowBits-1:0] share_top;  // rows from the point row up to below this one remain
+    logic                 share_all;
+    logic [     Rows-1:0] share_rows;
+    logic [     Rows-1:0] share_wrapped;
+    logic [CountBits-1:0] unshare_len;
+
+    always_comb begin
+      share_top = share_walk_q ? walk_row_q : tail_row_i;
+      share_all = ~share_walk_q & (rows_used_i == RowCountBits'(Rows));
+      for (int r = 0; r < Rows; r++) begin
+        logic from_point;
+        logic below_top;
+        from_point = RowBits'(r) >= point_q.row;
+        below_top = RowBits'(r) < share_top;
+        share_rows[r] = row_share_i[r] & (share_all | ((point_q.row <= share_top)
+            ? (from_point & below_top) : (from_point | below_top)));
+        share_wrapped[r] = share_rows[r] & ~from_point;
+      end
+
+      // Rows below the point row have wrapped, so they are the younger ones.
+      share_row_next = '0;
+      for (int r = 0; r < Rows; r++) begin
+        if ((share_wrapped == '0) ? share_rows[r] : share_wrapped[r]) share_row_next = RowBits'(r);
+      end
+      share_more = (exception_copy | share_walk_q) & (share_rows != '0);
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        share_walk_q <= 1'b0;
+        point_len_q  <= '0;
+      end else begin
+        share_walk_q <= share_more;
+        if (exception_copy) point_len_q <= point_len;
+      end
+    end
+
+    assign share_walk  = share_walk_q;
+    assign unshare_len = (share_walk_q & walk_at_point) ? point_len_q : walk_len;
+
+    always_comb begin
+      unshare_valid_o = '0;
+      unshare_fp_o    = '0;
+      unshare_preg_o  = '0;
+      for (int i = 0; i < W; i++) begin
+        if ((walk_cycle_o || share_walk_q) && CountBits'(i) >= walk_low
+            && CountBits'(i) < unshare_len && walk_entry_i[i].rd_valid
+            && walk_entry_i[i].share) begin
+          unshare_valid_o[i] = 1'b1;
+          unshare_fp_o[i]    = walk_entry_i[i].rd_fp;
+          unshare_preg_o[i]  = walk_entry_i[i].new_preg;
+        end
+      end
+    end
+  end else begin : g_no_share
+    logic unused_share;
+
+    assign share_walk      = 1'b0;
+    assign share_more      = 1'b0;
+    assign share_row_next  = '0;
+    assign unshare_valid_o = '0;
+    assign unshare_fp_o    = '0;
+    assign unshare_preg_o  = '0;
+    assign unused_share    = ^{row_share_i, walk_entry_i};
   end
 
   // SNAPSHOT OWNERSHIP
@@ -501,8 +578,17 @@ module rmr_recovery
     end
   end
 
-  assign unshare_valid_o = '0;
-  assign unshare_fp_o    = '0;
-  assign unshare_preg_o  = '0;
+  a_unshare_in_walk :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    |unshare_valid_o |-> walk_cycle_o || share_walk);
+
+  // No request can be older than an exception point, which is the commit position.
+  a_share_walk_quiet :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    share_walk |-> state_q == RecException && !commit_busy_i && !accept && !restore_o && !cut_o);
+
+  a_share_walk_row :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    share_walk |-> row_share_i[walk_row_q]);
 
 endmodule

@@ -38,6 +38,18 @@ module rmr_rename_log
 );
 
   localparam int unsigned Rows = Cfg.RobRows;
+  localparam bit Sharing = rmr_sharing(Cfg);
+
+  // Builds without sharing keep no share flag. It is masked at the write and at every read,
+  // so its storage has no load and is removed by synthesis.
+  function automatic log_entry_t kept_fields();
+    log_entry_t mask;
+    mask       = '1;
+    mask.share = Sharing;
+    return mask;
+  endfunction
+
+  localparam log_entry_t Kept = kept_fields();
 
   function automatic logic [RowBits-1:0] next_row(logic [RowBits-1:0] row);
     return (row == RowBits'(Rows - 1)) ? '0 : row + 1'b1;
@@ -118,6 +130,17 @@ module rmr_rename_log
   end
 
   // ROWS
+  log_entry_t [W-1:0] alloc_kept;
+  logic               alloc_share;  // the group makes a share
+
+  always_comb begin
+    alloc_share = 1'b0;
+    for (int i = 0; i < W; i++) begin
+      alloc_kept[i] = alloc_entry_i[i] & Kept;
+      alloc_share |= alloc_kept[i].share;
+    end
+  end
+
   for (genvar row = 0; row < Rows; row++) begin : g_row
     logic alloc_here;
     logic cut_here;
@@ -137,8 +160,24 @@ module rmr_rename_log
 
     always_ff @(posedge clk_i) begin
       if (alloc_here) begin
-        entry_q[row] <= alloc_entry_i;
+        entry_q[row] <= alloc_kept;
       end
+    end
+
+    if (Sharing) begin : g_share
+      logic share_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          share_q <= 1'b0;
+        end else if (alloc_here) begin
+          share_q <= alloc_share;
+        end
+      end
+
+      assign row_share_o[row] = share_q;
+    end else begin : g_no_share
+      assign row_share_o[row] = 1'b0;
     end
   end
 
@@ -161,6 +200,10 @@ module rmr_rename_log
       commit_len |= len_q[row] & {CountBits{commit_row_q == RowBits'(row)}};
       c1_entry_o |= entry_q[row] & {$bits(entry_q[row]) {c1_row_i == RowBits'(row)}};
       walk_entry_o |= entry_q[row] & {$bits(entry_q[row]) {walk_row_i == RowBits'(row)}};
+    end
+    for (int i = 0; i < W; i++) begin
+      c1_entry_o[i]   &= Kept;
+      walk_entry_o[i] &= Kept;
     end
   end
 
@@ -219,6 +262,15 @@ module rmr_rename_log
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(cut_i && !cut_keeps && cut_row_i == commit_row_q) || commit_slot_q == '0);
 
-  assign row_share_o = '0;
+  for (genvar i = 0; i < W; i++) begin : g_check
+    a_share_in_group :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !alloc_i || !alloc_entry_i[i].share || (Sharing && CountBits'(i) < alloc_len_i));
+
+    a_share_no_alloc :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !alloc_i || !alloc_entry_i[i].share
+          || (alloc_entry_i[i].rd_valid && !alloc_entry_i[i].alloc));
+  end
 
 endmodule

@@ -26,6 +26,8 @@ module rmr_recovery_env
   localparam int FpPhys = int'(Cfg.FpPhysRegs);
   localparam int Arch = (IntArch > FpArch) ? IntArch : FpArch;
   localparam int Watchdog = 4 * R + 40;
+  localparam bit Sharing = rmr_sharing(Cfg);
+  localparam int Pregs = 1 << PregBits;
 
   // PORT TYPES
   typedef struct packed {
@@ -47,6 +49,7 @@ module rmr_recovery_env
     logic                rd_fp;
     logic [ArchBits-1:0] rd;
     logic                alloc;
+    logic                share;
     logic [PregBits-1:0] new_preg;
     logic [PregBits-1:0] old_preg;
   } log_entry_t;
@@ -76,6 +79,7 @@ module rmr_recovery_env
   logic         [     RowBits-1:0]                walk_row;
   log_entry_t   [           W-1:0]                walk_entry;
   logic         [           R-1:0][CountBits-1:0] row_len;
+  logic         [           R-1:0]                row_share;
   logic                                           kill;
   logic                                           busy;
   logic                                           busy_next;
@@ -92,6 +96,9 @@ module rmr_recovery_env
   logic         [     RowBits-1:0]                cut_row;
   logic         [   CountBits-1:0]                cut_len;
   logic                                           walk_cycle;
+  logic         [           W-1:0]                unshare_valid;
+  logic         [           W-1:0]                unshare_fp;
+  logic         [           W-1:0][ PregBits-1:0] unshare_preg;
 
   log_entry_t   [           R-1:0][        W-1:0] log_mem;
 
@@ -124,6 +131,7 @@ module rmr_recovery_env
       .walk_row_o     (walk_row),
       .walk_entry_i   (walk_entry),
       .row_len_i      (row_len),
+      .row_share_i    (row_share),
       .kill_o         (kill),
       .busy_o         (busy),
       .busy_next_o    (busy_next),
@@ -135,6 +143,9 @@ module rmr_recovery_env
       .undo_preg_o    (undo_preg),
       .int_return_o   (int_return),
       .fp_return_o    (fp_return),
+      .unshare_valid_o(unshare_valid),
+      .unshare_fp_o   (unshare_fp),
+      .unshare_preg_o (unshare_preg),
       .copy_o         (copy),
       .cut_o          (cut),
       .cut_row_o      (cut_row),
@@ -196,6 +207,7 @@ module rmr_recovery_env
     bit          fp;
     int          rd;
     bit          alloc;
+    bit          share;     // an eliminated move onto a register other than p0
     int          new_preg;
     int          old_preg;
     bit          branch;
@@ -203,6 +215,7 @@ module rmr_recovery_env
     bit          resolved;
     bit          killed;    // renamed in the cycle of an acceptance, so never dispatched
     bit          undone;
+    bit          unshared;
     int unsigned renamed;
   } uop_t;
 
@@ -232,6 +245,14 @@ module rmr_recovery_env
   map_t   snap_map  [S];
   heads_t snap_head [S];
 
+  // Referenced counts of the sharing buffer, as the unit's restores and
+  // unshares leave them and as the µops not squashed make them.
+  typedef int refs_t[2][Pregs];
+
+  refs_t  refs_dut;
+  refs_t  refs_spec;
+  refs_t  snap_refs [S];
+
   function automatic bit squashed(uop_t u);
     return rob_active && u.seq >= rob_seq;
   endfunction
@@ -252,7 +273,8 @@ module rmr_recovery_env
     MIdle,
     MRestore,
     MWalk,
-    MException
+    MException,
+    MShareWalk
   } mstate_e;
 
   typedef bit snap_flags_t[S];
@@ -267,6 +289,9 @@ module rmr_recovery_env
   snap_flags_t m_resolved;
   snap_ints_t  m_srow;
   snap_ints_t  m_sslot;
+  int          m_share_row [$];  // rows left to the share walk, youngest first
+  int          m_share_low [$];
+  int          m_share_len [$];
   bit          dec_ready;  // decode ready as the rename pipe forms it
 
   mstate_e     n_state;
@@ -277,6 +302,9 @@ module rmr_recovery_env
   snap_flags_t n_resolved;
   snap_ints_t  n_srow;
   snap_ints_t  n_sslot;
+  int          n_share_row [$];
+  int          n_share_low [$];
+  int          n_share_len [$];
 
   // STIMULUS OF THE CYCLE
   typedef struct {
@@ -284,6 +312,8 @@ module rmr_recovery_env
     bit fp;
     int rd;
     bit zero;
+    bit move;
+    int src;
     bit branch;
     bit low_conf;
   } slot_plan_t;
@@ -328,6 +358,9 @@ module rmr_recovery_env
   int                 s_undo_preg       [W];
   int                 s_int_return;
   int                 s_fp_return;
+  bit         [W-1:0] s_unshare_valid;
+  bit         [W-1:0] s_unshare_fp;
+  int                 s_unshare_preg    [W];
   mstate_e            s_state;
 
   // Observations for the directed cases.
@@ -337,6 +370,8 @@ module rmr_recovery_env
   int                 last_copy;
   int                 last_cut;
   int                 walked            [$];
+  int                 unshared          [$];  // row and slot of each unshare, row * W + slot
+  int                 share_walked      [$];
 
   // Random run statistics.
   int                 st_accepts;
@@ -349,6 +384,12 @@ module rmr_recovery_env
   int                 st_ignored;
   int                 st_resets;
   int                 st_commit_in_walk;
+  int                 st_share_walks;
+  int                 st_share_rows;
+  int                 st_share_skipped;
+  int                 st_share_takeovers;
+  int                 st_share_partial;
+  int                 st_unshares;
 
   function automatic void clear_plan();
     pl_reset   = 1'b0;
@@ -378,8 +419,18 @@ module rmr_recovery_env
       m_srow[i]     = 0;
       m_sslot[i]    = 0;
     end
+    m_share_row.delete();
+    m_share_low.delete();
+    m_share_len.delete();
+    for (int c = 0; c < 2; c++) begin
+      for (int p = 0; p < Pregs; p++) begin
+        refs_dut[c][p]  = 0;
+        refs_spec[c][p] = 0;
+      end
+    end
 
-    // Row lengths and entries keep their stale contents on purpose.
+    // Row lengths, share flags and entries keep their stale contents on
+    // purpose.
     log_tail        = 0;
     log_commit_row  = 0;
     log_commit_slot = 0;
@@ -522,6 +573,7 @@ module rmr_recovery_env
     bit e_walk;
     int e_walk_row;
     bit e_undo       [W];
+    bit e_unshare    [W];
     int e_int_return;
     int e_fp_return;
 
@@ -537,6 +589,7 @@ module rmr_recovery_env
     e_int_return = 0;
     e_fp_return  = 0;
     foreach (e_undo[i]) e_undo[i] = 1'b0;
+    foreach (e_unshare[i]) e_unshare[i] = 1'b0;
     n_state      = m_state;
     n_row        = m_row;
     n_keep       = m_keep;
@@ -545,6 +598,9 @@ module rmr_recovery_env
     n_resolved   = m_resolved;
     n_srow       = m_srow;
     n_sslot      = m_sslot;
+    n_share_row  = m_share_row;
+    n_share_low  = m_share_low;
+    n_share_len  = m_share_len;
 
     // Intake in tie order: flush, lane 0, lane 1.
     take[0]      = flush_valid && m_ready;
@@ -623,7 +679,8 @@ module rmr_recovery_env
         e_cut_len  = low;
         for (int i = low; i < int'(row_len[w]); i++) begin
           if (log_mem[w][i].rd_valid) begin
-            e_undo[i] = 1'b1;
+            e_undo[i]    = 1'b1;
+            e_unshare[i] = Sharing && log_mem[w][i].share;
             if (log_mem[w][i].alloc) begin
               if (log_mem[w][i].rd_fp) e_fp_return++;
               else e_int_return++;
@@ -640,7 +697,42 @@ module rmr_recovery_env
           e_cut_len = m_keep;
           foreach (n_valid[i]) n_valid[i] = 1'b0;
           n_state = MIdle;
+
+          // Rows in flight with a share, youngest first. Only the slots of
+          // the commit row from the commit slot on are not committed.
+          if (Sharing) begin
+            for (int n = log_used - 1; n >= 0; n--) begin
+              int x;
+              x = (log_commit_row + n) % R;
+              if (row_share[x]) begin
+                n_share_row.push_back(x);
+                n_share_low.push_back((n == 0) ? log_commit_slot : 0);
+                n_share_len.push_back(int'(row_len[x]));
+              end else begin
+                st_share_skipped++;
+              end
+            end
+            if (n_share_row.size() > 0) begin
+              n_state = MShareWalk;
+              st_share_walks++;
+              if (log_commit_slot > 0 && row_share[log_commit_row]) st_share_partial++;
+            end
+          end
         end
+      end
+      MShareWalk: begin
+        int x;
+        int low;
+        int len;
+        x   = n_share_row.pop_front();
+        low = n_share_low.pop_front();
+        len = n_share_len.pop_front();
+        for (int i = low; i < len; i++) begin
+          e_unshare[i] = log_mem[x][i].rd_valid && log_mem[x][i].share;
+        end
+        e_walk_row = x;
+        if (n_share_row.size() == 0) n_state = MIdle;
+        st_share_rows++;
       end
       default: ;
     endcase
@@ -648,6 +740,7 @@ module rmr_recovery_env
     if (accept) begin
       if (m_state != MIdle) st_retargets++;
       if (take_exc[pick]) st_exceptions++;
+      if (take_exc[pick] && m_state == MWalk) st_share_takeovers++;
       st_accepts++;
       n_state = take_exc[pick] ? MException : MRestore;
       n_row   = take_row[pick];
@@ -700,6 +793,20 @@ module rmr_recovery_env
             $sformatf("undo of slot %0d carries the wrong register", i));
       end
     end
+    if (m_state == MShareWalk) begin
+      check(int'(walk_row) == e_walk_row, $sformatf(
+            "share walk of row %0d, expected %0d", walk_row, e_walk_row));
+    end
+    for (int i = 0; i < W; i++) begin
+      check(unshare_valid[i] == e_unshare[i], $sformatf(
+            "unshare_valid_o[%0d] %0d in row %0d, expected %0d", i, unshare_valid[i], walk_row,
+            e_unshare[i]));
+      if (e_unshare[i] && int'(walk_row) == e_walk_row) begin
+        check(unshare_fp[i] == log_mem[e_walk_row][i].rd_fp
+                && unshare_preg[i] == log_mem[e_walk_row][i].new_preg,
+              $sformatf("unshare of slot %0d carries the wrong register", i));
+      end
+    end
     check(int'(int_return) == e_int_return && int'(fp_return) == e_fp_return, $sformatf(
           "returns %0d int %0d fp, expected %0d and %0d",
           int_return,
@@ -731,6 +838,9 @@ module rmr_recovery_env
     end
     s_int_return = int'(int_return);
     s_fp_return  = int'(fp_return);
+    s_unshare_valid = unshare_valid;
+    s_unshare_fp    = unshare_fp;
+    for (int i = 0; i < W; i++) s_unshare_preg[i] = int'(unshare_preg[i]);
     s_state      = m_state;
 
     if (!rst_n) begin
@@ -738,6 +848,7 @@ module rmr_recovery_env
       check(!kill && !busy && !busy_next && !restore && !copy && !cut && !walk_cycle,
             "recovery outputs quiet in reset");
       check(undo_valid == '0 && int_return == '0 && fp_return == '0, "no undo in reset");
+      check(unshare_valid == '0, "no unshare in reset");
       check(snap_free == '1, "every snapshot free in reset");
       return;
     end
@@ -760,6 +871,13 @@ module rmr_recovery_env
     end
     if (copy) last_copy = int'(cyc);
     if (cut) last_cut = int'(cyc);
+    if (s_state == MShareWalk) share_walked.push_back(int'(walk_row));
+    for (int i = 0; i < W; i++) begin
+      if (unshare_valid[i]) begin
+        unshared.push_back(int'(walk_row) * W + i);
+        st_unshares++;
+      end
+    end
     if (walk_cycle) begin
       walked.push_back(int'(walk_row));
       st_walks++;
@@ -839,10 +957,30 @@ module rmr_recovery_env
     head_dut[1] -= s_fp_return;
   endfunction
 
+  function automatic void apply_unshare();
+    for (int i = 0; i < W; i++) begin
+      if (s_unshare_valid[i]) begin
+        int k;
+        check(refs_dut[s_unshare_fp[i]][s_unshare_preg[i]] > 0, $sformatf(
+              "unshare of %s p%0d, which has no reference left", s_unshare_fp[i] ? "FP" : "integer",
+              s_unshare_preg[i]));
+        refs_dut[s_unshare_fp[i]][s_unshare_preg[i]]--;
+        k = find_uop(s_walk_row, i);
+        check(k >= 0 && prog[k].share && squashed(prog[k]), $sformatf(
+              "unshare of (%0d, %0d), which holds no squashed share", s_walk_row, i));
+        if (k >= 0) begin
+          check(!prog[k].unshared, $sformatf("(%0d, %0d) unshared twice", s_walk_row, i));
+          prog[k].unshared = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   function automatic void rename_group();
     int row;
     row = log_tail;
     check(log_used < R, "rename with every row in flight");
+    row_share[row] = Sharing ? 1'b0 : 1'(rnd(2));
     for (int i = 0; i < W; i++) begin
       if (i < pl_len) begin
         uop_t u;
@@ -853,7 +991,7 @@ module rmr_recovery_env
         u.rd_valid = pl_slot[i].rd_valid;
         u.fp       = pl_slot[i].fp;
         u.rd       = pl_slot[i].rd;
-        u.alloc    = pl_slot[i].rd_valid && !pl_slot[i].zero;
+        u.alloc    = pl_slot[i].rd_valid && !pl_slot[i].zero && !pl_slot[i].move;
         u.branch   = pl_slot[i].branch;
         u.snap     = -1;
         u.killed   = s_kill;
@@ -862,6 +1000,17 @@ module rmr_recovery_env
           u.old_preg = map_dut[u.fp][u.rd];
           check(map_spec[u.fp][u.rd] == u.old_preg, "rename map out of step with the expected map");
           u.new_preg = u.alloc ? preg_of(u.fp, head_dut[u.fp]) : 0;
+
+          // An eliminated move shares its source's register, unless that is p0.
+          if (pl_slot[i].move) begin
+            u.new_preg = map_dut[u.fp][pl_slot[i].src];
+            u.share    = u.fp || u.new_preg != 0;
+          end
+          if (u.share) begin
+            refs_dut[u.fp][u.new_preg]++;
+            refs_spec[u.fp][u.new_preg]++;
+            if (Sharing) row_share[row] = 1'b1;
+          end
           if (u.alloc) begin
             head_dut[u.fp]++;
             head_spec[u.fp]++;
@@ -873,12 +1022,14 @@ module rmr_recovery_env
           u.snap = cap_id;
           snap_map[cap_id] = map_dut;
           snap_head[cap_id] = head_dut;
+          snap_refs[cap_id] = refs_dut;
         end
         log_mem[row][i] = '{
             rd_valid: u.rd_valid,
             rd_fp: u.fp,
             rd: ArchBits'(u.rd),
             alloc: u.alloc,
+            share: u.share,
             new_preg: PregBits'(u.new_preg),
             old_preg: PregBits'(u.old_preg)
         };
@@ -889,6 +1040,7 @@ module rmr_recovery_env
             rd_fp: 1'(rnd(2)),
             rd: ArchBits'(rnd(Arch)),
             alloc: 1'(rnd(2)),
+            share: 1'(rnd(2)),
             new_preg: PregBits'(rnd(1 << PregBits)),
             old_preg: PregBits'(rnd(1 << PregBits))
         };
@@ -950,6 +1102,7 @@ module rmr_recovery_env
       u = prog.pop_back();
       if (u.rd_valid) map_spec[u.fp][u.rd] = u.old_preg;
       if (u.alloc) head_spec[u.fp]--;
+      if (u.share) refs_spec[u.fp][u.new_preg]--;
     end
     foreach (prog[k]) check(!squashed(prog[k]), "squashed µop older than a kept one");
 
@@ -976,6 +1129,20 @@ module rmr_recovery_env
       end
     end
 
+    if (Sharing) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int p = 0; p < Pregs; p++) begin
+          check(refs_dut[c][p] == refs_spec[c][p], $sformatf(
+                "%s p%0d referenced %0d times, expected %0d",
+                (c == 1) ? "FP" : "integer",
+                p,
+                refs_dut[c][p],
+                refs_spec[c][p]
+                ));
+        end
+      end
+    end
+
     exp_tail = (rob_keep > 0) ? (rob_row + 1) % R : rob_row;
     check(log_tail == exp_tail, $sformatf("next row %0d, expected %0d", log_tail, exp_tail));
     check_log();
@@ -996,6 +1163,9 @@ module rmr_recovery_env
     m_resolved = n_resolved;
     m_srow     = n_srow;
     m_sslot    = n_sslot;
+    m_share_row = n_share_row;
+    m_share_low = n_share_low;
+    m_share_len = n_share_len;
     m_ready    = 1'b1;
     dec_ready  = !s_busy_next;
 
@@ -1003,8 +1173,10 @@ module rmr_recovery_env
     if (s_restore && s_restore_id < S) begin
       map_dut  = snap_map[s_restore_id];
       head_dut = snap_head[s_restore_id];
+      refs_dut = snap_refs[s_restore_id];
     end
     if (s_walk) apply_undo();
+    apply_unshare();
     if (s_copy) begin
       map_dut  = arch_map;
       head_dut = arch_head;
@@ -1085,6 +1257,8 @@ module rmr_recovery_env
     pl_garbage = 1'b1;
     cycle();
     walked.delete();
+    unshared.delete();
+    share_walked.delete();
     last_kill       = -1;
     last_restore    = -1;
     last_restore_id = -1;
@@ -1092,18 +1266,45 @@ module rmr_recovery_env
     last_cut        = -1;
   endtask
 
+  function automatic slot_plan_t plan_slot(int move_rate);
+    slot_plan_t plan;
+    plan          = '{default: 0};
+    plan.rd_valid = chance(75000);
+    plan.fp       = chance(30000);
+    plan.rd       = plan.fp ? int'(rnd(FpArch)) : 1 + int'(rnd(IntArch - 1));
+    plan.zero     = !plan.fp && chance(10000);
+    plan.move     = plan.rd_valid && !plan.zero && chance(move_rate);
+    plan.src      = plan.fp ? int'(rnd(FpArch)) : 1 + int'(rnd(IntArch - 1));
+    return plan;
+  endfunction
+
   function automatic void plan_group(int len, int branch_slot, bit low_conf);
     pl_alloc = 1'b1;
     pl_len   = len;
     for (int i = 0; i < len; i++) begin
-      pl_slot[i].rd_valid = chance(75000);
-      pl_slot[i].fp       = chance(30000);
-      pl_slot[i].rd       = pl_slot[i].fp ? int'(rnd(FpArch)) : 1 + int'(rnd(IntArch - 1));
-      pl_slot[i].zero     = !pl_slot[i].fp && chance(10000);
+      pl_slot[i]          = plan_slot(15000);
       pl_slot[i].branch   = i == branch_slot;
       pl_slot[i].low_conf = (i == branch_slot) && low_conf;
     end
   endfunction
+
+  // A group with an FP move, which always shares, in each slot of the mask
+  // and no other move.
+  task automatic share_group(int len, bit [W-1:0] moves, int branch_slot = -1);
+    check(m_state == MIdle, "directed rename during a recovery");
+    plan_group(len, branch_slot, 1'b0);
+    for (int i = 0; i < len; i++) begin
+      pl_slot[i].move = moves[i];
+      if (moves[i]) begin
+        pl_slot[i].rd_valid = 1'b1;
+        pl_slot[i].fp       = 1'b1;
+        pl_slot[i].zero     = 1'b0;
+        pl_slot[i].rd       = int'(rnd(FpArch));
+        pl_slot[i].src      = int'(rnd(FpArch));
+      end
+    end
+    cycle();
+  endtask
 
   task automatic group(int len, int branch_slot, bit low_conf);
     check(m_state == MIdle, "directed rename during a recovery");
@@ -1167,6 +1368,37 @@ module rmr_recovery_env
     if (walked.size() != rows.size()) return 1'b0;
     foreach (rows[k]) if (walked[k] != rows[k]) return 1'b0;
     return 1'b1;
+  endfunction
+
+  // Rows from first to last with a share, which an exception copy walks
+  // again in builds with sharing.
+  function automatic int share_rows(int first, int last);
+    int count;
+    count = 0;
+    if (!Sharing) return 0;
+    for (int x = first; x != (last + 1) % R; x = (x + 1) % R) count += int'(row_share[x]);
+    return count;
+  endfunction
+
+  function automatic bit list_is(int got[$], int want[$]);
+    if (got.size() != want.size()) return 1'b0;
+    foreach (want[k]) if (got[k] != want[k]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic string list_text(string what, int got[$]);
+    string text;
+    text = what;
+    foreach (got[k]) text = $sformatf("%s %0d", text, got[k]);
+    return text;
+  endfunction
+
+  // Unshares as row * W + slot.
+  function automatic string unshared_text();
+    string text;
+    text = "unshared";
+    foreach (unshared[k]) text = $sformatf("%s %0d.%0d", text, unshared[k] / W, unshared[k] % W);
+    return text;
   endfunction
 
   function automatic string walked_text();
@@ -1375,7 +1607,7 @@ module rmr_recovery_env
     plan_resolve(0, 2, 1, 1'b1);
     plan_resolve(1, 1, 2, 1'b1);
     cycle();
-    expect_ready(t + 4, "exception beside two mispredicts");
+    expect_ready(t + 4 + share_rows(0, 3), "exception beside two mispredicts");
     check(last_copy == t + 3 && walked.size() == 0 && last_restore < t,
           "copy after the commit drains");
     check(snap_free == '1, "every snapshot free after an exception");
@@ -1591,7 +1823,7 @@ module rmr_recovery_env
     plan_flush(1'b1, 0, 2);
     cycle();
     check(last_kill == t2, "exception takes over the walk");
-    expect_ready(t2 + 4, "exception during a walk");
+    expect_ready(t2 + 4 + share_rows(0, 6), "exception during a walk");
     check(last_copy == t2 + 3, $sformatf("copy at %0d, expected %0d", last_copy, t2 + 3));
     check(walked_is('{8, 7}), walked_text());
     check(log_tail == 1 && log_commit_row == 1 && log_used == 0, "log cut at the commit position");
@@ -1707,6 +1939,123 @@ module rmr_recovery_env
     check(last_restore == t + 1 && last_restore_id == 0, "restore after reset");
   endtask
 
+  // SHARE CASES
+  task automatic case_share_branch_walk();
+    int t;
+    reset_env();
+    fill(1);
+    share_group(W, '0, 1);
+    share_group(W, W'(6'b100101));
+    share_group(W, '0);
+    share_group(4, W'(4'b0110));
+    t = int'(cyc);
+    plan_resolve(0, 1, 1, 1'b1);
+    cycle();
+    expect_ready(t + 2 + 4, "branch walk over shares");
+    check(walked_is('{4, 3, 2, 1}), walked_text());
+    check(list_is(unshared, '{4 * W + 1, 4 * W + 2, 2 * W + 0, 2 * W + 2, 2 * W + 5}),
+          unshared_text());
+    check(share_walked.size() == 0, "no share walk after a branch");
+  endtask
+
+  task automatic case_share_exception();
+    int t;
+    reset_env();
+    share_group(W, W'(6'b010011));
+    share_group(W, '0);
+    share_group(W, W'(6'b001000));
+    share_group(W, '0);
+    share_group(3, W'(3'b100));
+    repeat (2) cycle();
+    t = int'(cyc);
+    pl_commit = 2;
+    plan_flush(1'b1, 0, 2);
+    cycle();
+    expect_ready(t + 4 + 3, "exception with three rows of shares");
+    check(last_copy == t + 3 && walked.size() == 0, "copy after the commit drains, no branch walk");
+    check(list_is(share_walked, '{4, 2, 0}), list_text("share walk of", share_walked));
+    check(list_is(unshared, '{4 * W + 2, 2 * W + 3, 0 * W + 4}), unshared_text());
+
+    // Every share of the commit row is committed: the row still takes a cycle.
+    reset_env();
+    share_group(W, W'(6'b000011));
+    share_group(W, '0);
+    share_group(W, W'(6'b100000));
+    repeat (2) cycle();
+    t = int'(cyc);
+    pl_commit = 2;
+    plan_flush(1'b1, 0, 2);
+    cycle();
+    expect_ready(t + 4 + 2, "exception with the commit row's shares committed");
+    check(list_is(share_walked, '{2, 0}), list_text("share walk of", share_walked));
+    check(list_is(unshared, '{2 * W + 5}), unshared_text());
+
+    // No row with a share: the timing of a build without sharing.
+    reset_env();
+    share_group(W, '0);
+    share_group(W, '0);
+    repeat (2) cycle();
+    t = int'(cyc);
+    plan_flush(1'b1, 0, 0);
+    cycle();
+    expect_ready(t + 2, "exception without shares");
+    check(last_copy == t + 1 && share_walked.size() == 0 && unshared.size() == 0,
+          "copy alone");
+  endtask
+
+  // The exception takes over a branch walk that has undone rows 8 and 7.
+  task automatic case_share_takeover();
+    int t2;
+    reset_env();
+    share_group(W, W'(6'b001010));
+    share_group(W, '0);
+    share_group(W, '0);
+    share_group(W, W'(6'b010000), 2);
+    share_group(W, '0);
+    share_group(W, W'(6'b000001));
+    share_group(W, '0);
+    share_group(W, W'(6'b100000));
+    share_group(W, W'(6'b000100));
+    plan_resolve(0, 3, 2, 1'b1);
+    cycle();
+    repeat (2) cycle();
+    check(walked_is('{8}) && list_is(unshared, '{8 * W + 2}), unshared_text());
+    t2 = int'(cyc);
+    pl_commit = 2;
+    plan_flush(1'b1, 0, 2);
+    cycle();
+    check(last_kill == t2, "exception takes over the walk");
+    expect_ready(t2 + 4 + 3, "exception during a walk over shares");
+    check(walked_is('{8, 7}), walked_text());
+    check(list_is(share_walked, '{5, 3, 0}), list_text("share walk of", share_walked));
+    check(list_is(unshared, '{8 * W + 2, 7 * W + 5, 5 * W + 0, 3 * W + 4, 0 * W + 3}),
+          unshared_text());
+  endtask
+
+  // Every row in flight, so the tail is the commit row.
+  task automatic case_share_full_log();
+    int t;
+    int first;
+    int rows[$];
+    reset_env();
+    fill(R / 2 - 3);
+    repeat (R / 2 - 3) begin
+      pl_commit = W;
+      cycle();
+    end
+    first = log_commit_row;
+    for (int n = 0; n < R; n++) share_group(W, (n % 3 == 0) ? W'(1 << (n % W)) : '0);
+    check(log_used == R && log_tail == first, "every row in flight");
+    for (int n = R - 1; n >= 0; n--) if (n % 3 == 0) rows.push_back((first + n) % R);
+    repeat (2) cycle();
+    t = int'(cyc);
+    plan_flush(1'b1, first, 0);
+    cycle();
+    expect_ready(t + 2 + rows.size(), "exception with every row in flight");
+    check(list_is(share_walked, rows), list_text("share walk of", share_walked));
+    check(unshared.size() == rows.size(), unshared_text());
+  endtask
+
   // RANDOM TRAFFIC
   int p_alloc;
   int p_commit;
@@ -1714,6 +2063,7 @@ module rmr_recovery_env
   int p_mispredict;
   int p_flush;
   int p_branch;
+  int p_move;
   int reset_hold;
 
   function automatic bit dispatched(uop_t u);
@@ -1744,12 +2094,14 @@ module rmr_recovery_env
     int unsigned mispredict_set[3] = '{10000, 30000, 70000};
     int unsigned flush_set[3] = '{0, 500, 3000};
     int unsigned branch_set[2] = '{10000, 30000};
+    int unsigned move_set[3] = '{0, 10000, 40000};
     p_alloc      = alloc_set[rnd(3)];
     p_commit     = commit_set[rnd(3)];
     p_resolve    = resolve_set[rnd(3)];
     p_mispredict = mispredict_set[rnd(3)];
     p_flush      = flush_set[rnd(3)];
     p_branch     = branch_set[rnd(2)];
+    p_move       = move_set[rnd(3)];
   endfunction
 
   function automatic void gen_random();
@@ -1776,10 +2128,7 @@ module rmr_recovery_env
       pl_alloc = 1'b1;
       pl_len   = 1 + int'(rnd(W));
       for (int i = 0; i < pl_len; i++) begin
-        pl_slot[i].rd_valid = chance(75000);
-        pl_slot[i].fp       = chance(30000);
-        pl_slot[i].rd       = pl_slot[i].fp ? int'(rnd(FpArch)) : 1 + int'(rnd(IntArch - 1));
-        pl_slot[i].zero     = !pl_slot[i].fp && chance(10000);
+        pl_slot[i]          = plan_slot(p_move);
         pl_slot[i].branch   = chance(p_branch);
         pl_slot[i].low_conf = chance(60000);
       end
@@ -1890,11 +2239,21 @@ module rmr_recovery_env
         st_walks, st_commit_in_walk, st_ignored, st_full_log);
     $display("  in flight, %0d branches without a free snapshot, %0d resets", st_snaps_full,
              st_resets);
+    $display("  %0d unshares, %0d share walks over %0d rows (%0d rows skipped, %0d from a partly",
+             st_unshares, st_share_walks, st_share_rows, st_share_skipped, st_share_partial);
+    $display("  committed row), %0d exceptions during a branch walk", st_share_takeovers);
     check(
         st_retargets > 0 && st_exceptions > 0 && st_restores > 0 && st_walks > 0 && st_ignored > 0,
         "random traffic reached retargets, exceptions, restores, walks and ignored requests");
     check(st_full_log > 0 && st_snaps_full > 0 && st_commit_in_walk > 0 && st_resets > 1,
           "random traffic filled the log and the snapshots, committed in a walk and reset");
+    check(st_share_takeovers > 0, "random traffic raised exceptions during branch walks");
+    if (Sharing) begin
+      check(st_unshares > 0 && st_share_walks > 0 && st_share_skipped > 0 && st_share_partial > 0,
+            "random traffic unshared, walked shares, skipped rows and met a partly committed row");
+    end else begin
+      check(st_unshares == 0 && st_share_walks == 0, "no unshare without sharing");
+    end
   endtask
 
   initial begin
@@ -1920,6 +2279,12 @@ module rmr_recovery_env
     st_ignored        = 0;
     st_resets         = 0;
     st_commit_in_walk = 0;
+    st_share_walks     = 0;
+    st_share_rows      = 0;
+    st_share_skipped   = 0;
+    st_share_takeovers = 0;
+    st_share_partial   = 0;
+    st_unshares        = 0;
     @(posedge clk);
     #1;
 
@@ -1939,6 +2304,12 @@ module rmr_recovery_env
       case_correct_resolve();
       case_committed_branch();
       case_reset_mid_walk();
+      if (Sharing) begin
+        case_share_branch_walk();
+        case_share_exception();
+        case_share_takeover();
+        case_share_full_log();
+      end
       $display("build %0d directed cases done at cycle %0d, %0d errors", Build, cyc, errors);
       st_accepts    = 0;
       st_retargets  = 0;
@@ -1946,6 +2317,12 @@ module rmr_recovery_env
       st_restores   = 0;
       st_walks      = 0;
       st_resets     = 0;
+      st_share_walks     = 0;
+      st_share_rows      = 0;
+      st_share_skipped   = 0;
+      st_share_takeovers = 0;
+      st_share_partial   = 0;
+      st_unshares        = 0;
     end
     run_random();
 

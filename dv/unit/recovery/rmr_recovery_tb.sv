@@ -3,8 +3,10 @@ module rmr_recovery_tb;
 
   logic done_default;
   logic done_formal;
+  logic done_plain;
   int   errors_default;
   int   errors_formal;
+  int   errors_plain;
 
   rmr_recovery_env #(
       .Build       (RmrBuildDefault),
@@ -24,6 +26,15 @@ module rmr_recovery_tb;
       .errors_o(errors_formal)
   );
 
+  rmr_recovery_env #(
+      .Build       (RmrBuildPlain),
+      .Directed    (1'b1),
+      .RandomCycles(20000)
+  ) u_plain (
+      .done_o  (done_plain),
+      .errors_o(errors_plain)
+  );
+
   // Each environment clocks at 10 time units a cycle and needs about
   // 45,000 cycles.
   initial begin
@@ -35,9 +46,9 @@ module rmr_recovery_tb;
   // environments have cleared them.
   initial begin
     #1;
-    wait (done_default === 1'b1 && done_formal === 1'b1);
-    if (errors_default + errors_formal != 0) begin
-      $fatal(1, "%0d errors", errors_default + errors_formal);
+    wait (done_default === 1'b1 && done_formal === 1'b1 && done_plain === 1'b1);
+    if (errors_default + errors_formal + errors_plain != 0) begin
+      $fatal(1, "%0d errors", errors_default + errors_formal + errors_plain);
     end
     $display("PASS");
     $finish;
