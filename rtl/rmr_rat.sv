@@ -579,6 +579,12 @@ module rmr_rat
         .trim_o           (trim)
     );
   end else begin : gen_no_share
+    logic share_unused;  // requests that no buffer takes
+
+    assign share_unused = ^{share_valid, share_fp, share_preg, share_new, share_apply,
+                            unshare_valid, unshare_fp, unshare_preg, share_commit_valid,
+                            share_commit_fp, share_commit_preg, share_retire_valid,
+                            share_retire_fp, share_retire_preg, zombie_taken};
     assign share_decline        = '0;
     assign share_saturated      = '0;
     assign share_commit_release = '1;

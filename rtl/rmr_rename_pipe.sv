@@ -2,84 +2,84 @@
 module rmr_rename_pipe
   import rmr_pkg::*;
 #(
-  parameter rmr_cfg_t Cfg = RmrCfgDefault,
-  parameter type decode_req_t = logic,
-  parameter type dispatch_rsp_t = logic,
-  parameter type event_t = logic,
-  parameter type dec_slot_t = logic,
-  parameter type log_entry_t = logic,
-  localparam int unsigned W         = Cfg.Width,
-  localparam int unsigned Ports     = 4 * W,
-  localparam int unsigned PregBits  = rmr_preg_bits(Cfg),
-  localparam int unsigned ArchBits  = rmr_arch_bits(Cfg),
-  localparam int unsigned RowBits   = rmr_row_bits(Cfg),
-  localparam int unsigned SlotBits  = rmr_slot_bits(Cfg),
-  localparam int unsigned CountBits = rmr_count_bits(Cfg),
-  localparam int unsigned SnapBits  = rmr_snap_bits(Cfg),
-  localparam int unsigned ShareCountBits = rmr_share_count_bits(Cfg)
+    parameter  rmr_cfg_t    Cfg            = RmrCfgDefault,
+    parameter  type         decode_req_t   = logic,
+    parameter  type         dispatch_rsp_t = logic,
+    parameter  type         event_t        = logic,
+    parameter  type         dec_slot_t     = logic,
+    parameter  type         log_entry_t    = logic,
+    localparam int unsigned W              = Cfg.Width,
+    localparam int unsigned Ports          = 4 * W,
+    localparam int unsigned PregBits       = rmr_preg_bits(Cfg),
+    localparam int unsigned ArchBits       = rmr_arch_bits(Cfg),
+    localparam int unsigned RowBits        = rmr_row_bits(Cfg),
+    localparam int unsigned SlotBits       = rmr_slot_bits(Cfg),
+    localparam int unsigned CountBits      = rmr_count_bits(Cfg),
+    localparam int unsigned SnapBits       = rmr_snap_bits(Cfg),
+    localparam int unsigned ShareCountBits = rmr_share_count_bits(Cfg)
 ) (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                           decode_valid_i,
-  output logic                           decode_ready_o,
-  input  decode_req_t                    decode_req_i,
+    input  logic        decode_valid_i,
+    output logic        decode_ready_o,
+    input  decode_req_t decode_req_i,
 
-  output logic                           dispatch_valid_o,
-  input  logic                           dispatch_ready_i,
-  output dispatch_rsp_t                  dispatch_rsp_o,
+    output logic          dispatch_valid_o,
+    input  logic          dispatch_ready_i,
+    output dispatch_rsp_t dispatch_rsp_o,
 
-  output decode_req_t                    r1_group_o,
-  input  dec_slot_t [W-1:0]              r1_dec_i,
+    output decode_req_t         r1_group_o,
+    input  dec_slot_t   [W-1:0] r1_dec_i,
 
-  output logic [Ports-1:0]               map_read_fp_o,
-  output logic [Ports-1:0][ArchBits-1:0] map_read_arch_o,
-  input  logic [Ports-1:0][PregBits-1:0] map_read_preg_i,
-  input  logic [Ports-1:0]               map_read_hint_i,
-  output logic [W-1:0]                   map_write_valid_o,
-  output logic [W-1:0]                   map_write_fp_o,
-  output logic [W-1:0][ArchBits-1:0]     map_write_arch_o,
-  output logic [W-1:0][PregBits-1:0]     map_write_preg_o,
-  output logic [W-1:0]                   hint_set_valid_o,
-  output logic [W-1:0]                   hint_set_fp_o,
-  output logic [W-1:0][ArchBits-1:0]     hint_set_arch_o,
+    output logic [Ports-1:0]               map_read_fp_o,
+    output logic [Ports-1:0][ArchBits-1:0] map_read_arch_o,
+    input  logic [Ports-1:0][PregBits-1:0] map_read_preg_i,
+    input  logic [Ports-1:0]               map_read_hint_i,
+    output logic [    W-1:0]               map_write_valid_o,
+    output logic [    W-1:0]               map_write_fp_o,
+    output logic [    W-1:0][ArchBits-1:0] map_write_arch_o,
+    output logic [    W-1:0][PregBits-1:0] map_write_preg_o,
+    output logic [    W-1:0]               hint_set_valid_o,
+    output logic [    W-1:0]               hint_set_fp_o,
+    output logic [    W-1:0][ArchBits-1:0] hint_set_arch_o,
 
-  output logic [W-1:0]                   share_valid_o,
-  output logic [W-1:0]                   share_fp_o,
-  output logic [W-1:0][PregBits-1:0]     share_preg_o,
-  output logic [W-1:0]                   share_new_o,
-  input  logic [W-1:0]                   share_decline_i,
-  input  logic [W-1:0]                   share_saturated_i,
-  output logic                           share_apply_o,
-  input  logic [ShareCountBits-1:0]      share_free_entries_i,
-  input  logic                           trim_i,
+    output logic [             W-1:0]               share_valid_o,
+    output logic [             W-1:0]               share_fp_o,
+    output logic [             W-1:0][PregBits-1:0] share_preg_o,
+    output logic [             W-1:0]               share_new_o,
+    input  logic [             W-1:0]               share_decline_i,
+    input  logic [             W-1:0]               share_saturated_i,
+    output logic                                    share_apply_o,
+    input  logic [ShareCountBits-1:0]               share_free_entries_i,
+    input  logic                                    trim_i,
 
-  input  logic [W-1:0][PregBits-1:0]     int_window_i,
-  input  logic [CountBits-1:0]           int_window_count_i,
-  output logic [CountBits-1:0]           int_pops_o,
-  output logic [CountBits-1:0]           int_snap_pops_o,
-  input  logic [W-1:0][PregBits-1:0]     fp_window_i,
-  input  logic [CountBits-1:0]           fp_window_count_i,
-  output logic [CountBits-1:0]           fp_pops_o,
-  output logic [CountBits-1:0]           fp_snap_pops_o,
+    input  logic [        W-1:0][PregBits-1:0] int_window_i,
+    input  logic [CountBits-1:0]               int_window_count_i,
+    output logic [CountBits-1:0]               int_pops_o,
+    output logic [CountBits-1:0]               int_snap_pops_o,
+    input  logic [        W-1:0][PregBits-1:0] fp_window_i,
+    input  logic [CountBits-1:0]               fp_window_count_i,
+    output logic [CountBits-1:0]               fp_pops_o,
+    output logic [CountBits-1:0]               fp_snap_pops_o,
 
-  input  logic [Cfg.Snapshots-1:0]       snap_free_i,
-  output logic                           snap_capture_o,
-  output logic [SnapBits-1:0]            snap_capture_id_o,
-  output logic [SlotBits-1:0]            snap_capture_slot_o,
+    input  logic [Cfg.Snapshots-1:0] snap_free_i,
+    output logic                     snap_capture_o,
+    output logic [     SnapBits-1:0] snap_capture_id_o,
+    output logic [     SlotBits-1:0] snap_capture_slot_o,
 
-  output logic                           log_alloc_o,
-  output logic [CountBits-1:0]           log_alloc_len_o,
-  output log_entry_t [W-1:0]             log_alloc_entry_o,
-  input  logic [RowBits-1:0]             tail_row_i,
-  input  logic                           row_avail_i,
+    output logic                       log_alloc_o,
+    output logic       [CountBits-1:0] log_alloc_len_o,
+    output log_entry_t [        W-1:0] log_alloc_entry_o,
+    input  logic       [  RowBits-1:0] tail_row_i,
+    input  logic                       row_avail_i,
 
-  input  logic                           kill_i,
-  input  logic                           rec_busy_i,
-  input  logic                           rec_busy_next_i,
-  input  logic                           walk_cycle_i,
+    input logic kill_i,
+    input logic rec_busy_i,
+    input logic rec_busy_next_i,
+    input logic walk_cycle_i,
 
-  output event_t                         event_o
+    output event_t event_o
 );
 
   localparam int unsigned Operands = 4;  // rs1, rs2, rs3 and the old destination
@@ -117,9 +117,21 @@ module rmr_rename_pipe
     logic [CountBits-1:0] fp_pops;
     logic                 snap_want;
     logic [SlotBits-1:0]  snap_slot;
-    logic [CountBits-1:0] snap_int_pops;
-    logic [CountBits-1:0] snap_fp_pops;
   } stage_group_t;
+
+  // Move state, registered only in builds with move elimination
+  typedef struct packed {
+    logic                       elim;                  // destination takes the root register
+    logic                       share;                 // offered to the buffer
+    logic                       source;                // 0 for rs1, 1 for rs2
+    logic                       root_map;              // root read from the map
+    logic [ArchBits-1:0]        root_arch;
+    logic                       predecline_saturated;
+    logic                       predecline_full;
+    logic [Operands-1:0][W-1:0] chain;                 // kept moves the operand passed through
+  } move_slot_t;
+
+  typedef struct packed {move_slot_t [W-1:0] slot;} stage_move_t;
 
   // ACCEPT AND SKID
   logic         decode_ready_q;
@@ -180,135 +192,56 @@ module rmr_rename_pipe
     end
   end
 
-  // R1 MAP READS
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      for (int j = 0; j < 3; j++) begin
-        map_read_fp_o[Operands*i+j]   = r1_dec_i[i].src_fp[j];
-        map_read_arch_o[Operands*i+j] = r1_dec_i[i].src[j];
-      end
-      map_read_fp_o[Operands*i+OldDest]   = r1_dec_i[i].rd_fp;
-      map_read_arch_o[Operands*i+OldDest] = r1_dec_i[i].rd;
-    end
-  end
+  // R1
+  logic [W-1:0][PregBits-1:0] last_preg_q;  // final registers of the group that left R2
+  logic [CountBits-1:0] share_offers;
+  stage_move_t r1_move;
+  stage_move_t r2_move_q;
+  logic r2_replay_q;
 
-  // R1 ALLOCATION ORDER
-  logic [W-1:0]                writes;
-  logic [W-1:0]                alloc_int;
-  logic [W-1:0]                alloc_fp;
-  logic [  W:0][CountBits-1:0] int_before;  // integer allocations of slots below
-  logic [  W:0][CountBits-1:0] fp_before;
-  logic [W-1:0][ SlotBits-1:0] rank;
-  logic [W-1:0]                snap_branch;
-  logic [W-1:0]                snap_first;
+  rmr_rename_r1 #(
+      .Cfg          (Cfg),
+      .decode_req_t (decode_req_t),
+      .dec_slot_t   (dec_slot_t),
+      .stage_group_t(stage_group_t),
+      .stage_move_t (stage_move_t)
+  ) u_r1 (
+      .group_i             (r1_q),
+      .dec_i               (r1_dec_i),
+      .map_read_fp_o       (map_read_fp_o),
+      .map_read_arch_o     (map_read_arch_o),
+      .map_read_preg_i     (map_read_preg_i),
+      .map_read_hint_i     (map_read_hint_i),
+      .r2_valid_i          (r2_valid_q),
+      .r2_group_i          (r2_q),
+      .r2_move_i           (r2_move_q),
+      .share_offers_i      (share_offers),
+      .share_free_entries_i(share_free_entries_i),
+      .group_o             (r1_result),
+      .move_o              (r1_move)
+  );
 
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      writes[i]      = r1_dec_i[i].valid & r1_dec_i[i].rd_valid;
-      alloc_int[i]   = writes[i] & ~r1_dec_i[i].rd_fp & ~r1_dec_i[i].zero_idiom;
-      alloc_fp[i]    = writes[i] & r1_dec_i[i].rd_fp;
-      snap_branch[i] = r1_dec_i[i].valid & r1_dec_i[i].branch & r1_q.slot[i].low_conf;
-    end
+  // R2 COMPLETION
+  logic         int_short;
+  logic         fp_short;
+  logic         dispatch_blocked;
+  logic         r2_ready;
+  logic [W-1:0] declined;
+  logic         decline_any;
 
-    for (int i = 0; i <= W; i++) begin
-      int_before[i] = '0;
-      fp_before[i]  = '0;
-      for (int k = 0; k < i; k++) begin
-        int_before[i] = int_before[i] + CountBits'(alloc_int[k]);
-        fp_before[i]  = fp_before[i] + CountBits'(alloc_fp[k]);
-      end
-    end
-
-    for (int i = 0; i < W; i++) begin
-      rank[i] = alloc_fp[i] ? SlotBits'(fp_before[i]) : SlotBits'(int_before[i]);
-    end
-
-    for (int i = 0; i < W; i++) begin
-      snap_first[i] = snap_branch[i];
-      for (int k = 0; k < i; k++) begin
-        snap_first[i] = snap_first[i] & ~snap_branch[k];
-      end
-    end
-  end
-
-  // R1 OPERAND POINTERS
-  // A pointer into R2 is only taken when R2 completes in the same cycle, so
-  // the last-group register holds its target when this group reaches R2.
-  logic [W-1:0][Operands-1:0]               operand_fp;
-  logic [W-1:0][Operands-1:0][ArchBits-1:0] operand_arch;
-  logic [W-1:0][Operands-1:0]               operand_link;
-  logic [W-1:0][Operands-1:0][SlotBits-1:0] operand_link_slot;
-  logic [W-1:0][Operands-1:0][       W-1:0] r2_match;
-
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      for (int j = 0; j < 3; j++) begin
-        operand_fp[i][j]        = r1_dec_i[i].src_fp[j];
-        operand_arch[i][j]      = r1_dec_i[i].src[j];
-        operand_link[i][j]      = r1_dec_i[i].src_link[j];
-        operand_link_slot[i][j] = r1_dec_i[i].src_slot[j];
-      end
-      operand_fp[i][OldDest]        = r1_dec_i[i].rd_fp;
-      operand_arch[i][OldDest]      = r1_dec_i[i].rd;
-      operand_link[i][OldDest]      = r1_dec_i[i].old_link;
-      operand_link_slot[i][OldDest] = r1_dec_i[i].old_slot;
-
-      for (int j = 0; j < Operands; j++) begin
-        for (int k = 0; k < W; k++) begin
-          r2_match[i][j][k] = r2_valid_q & r2_q.slot[k].rd_valid & r2_q.slot[k].last_writer
-                            & (r2_q.slot[k].rd_fp == operand_fp[i][j])
-                            & (r2_q.slot[k].rd == operand_arch[i][j]);
-        end
-      end
-    end
-  end
-
-  // R1 RESULT
-  always_comb begin
-    r1_result = '0;
-    for (int i = 0; i < W; i++) begin
-      r1_result.slot[i].valid       = r1_dec_i[i].valid;
-      r1_result.slot[i].rd_valid    = writes[i];
-      r1_result.slot[i].rd_fp       = r1_dec_i[i].rd_fp;
-      r1_result.slot[i].rd          = r1_dec_i[i].rd;
-      r1_result.slot[i].last_writer = r1_dec_i[i].last_writer;
-      r1_result.slot[i].alloc_int   = alloc_int[i];
-      r1_result.slot[i].alloc_fp    = alloc_fp[i];
-      r1_result.slot[i].rank        = rank[i];
-      r1_result.slot[i].src_valid   = r1_dec_i[i].src_valid;
-      r1_result.slot[i].src_fp      = r1_dec_i[i].src_fp;
-      r1_result.slot[i].zero_idiom  = writes[i] & r1_dec_i[i].zero_idiom;
-      r1_result.slot[i].move        = writes[i] & r1_dec_i[i].move;
-      r1_result.slot[i].payload     = r1_q.slot[i].payload;
-
-      for (int j = 0; j < Operands; j++) begin
-        r1_result.slot[i].operand[j].link     = operand_link[i][j];
-        r1_result.slot[i].operand[j].last     = ~operand_link[i][j] & (|r2_match[i][j]);
-        r1_result.slot[i].operand[j].map_preg = map_read_preg_i[Operands*i+j];
-        r1_result.slot[i].operand[j].slot     = operand_link[i][j] ? operand_link_slot[i][j] : '0;
-
-        // The last writer of a register in R2 is unique, so an OR encodes it.
-        for (int k = 0; k < W; k++) begin
-          if (!operand_link[i][j] && r2_match[i][j][k]) begin
-            r1_result.slot[i].operand[j].slot |= SlotBits'(k);
-          end
-        end
-      end
-
-      r1_result.length = r1_result.length + CountBits'(r1_dec_i[i].valid);
-      if (snap_first[i]) begin
-        r1_result.snap_want     = 1'b1;
-        r1_result.snap_slot     = SlotBits'(i);
-        r1_result.snap_int_pops = int_before[i+1];
-        r1_result.snap_fp_pops  = fp_before[i+1];
-      end
-    end
-    r1_result.int_pops = int_before[W];
-    r1_result.fp_pops  = fp_before[W];
-  end
+  // A recovery accepted in this cycle does not hold R2 back, because the
+  // restore or walk undoes its row, pops and map writes.
+  assign int_short        = r2_q.int_pops > int_window_count_i;
+  assign fp_short         = r2_q.fp_pops > fp_window_count_i;
+  assign dispatch_blocked = dispatch_valid_q & ~dispatch_ready_i;
+  assign r2_ready         = r2_valid_q & ~int_short & ~fp_short & row_avail_i & ~dispatch_blocked;
+  assign r2_complete      = r2_ready & ~decline_any;
 
   // R2 REGISTER
-  logic r2_valid_d;
+  // A declined group stays in R2 in its replay form, whatever else holds it.
+  logic         r2_valid_d;
+  stage_group_t replay_group;
+  stage_move_t  replay_move;
 
   assign r2_valid_d = ~kill_i & (r1_advance | (r2_valid_q & ~r2_complete));
 
@@ -323,41 +256,57 @@ module rmr_rename_pipe
   always_ff @(posedge clk_i) begin
     if (r1_advance) begin
       r2_q <= r1_result;
+    end else if (decline_any) begin
+      r2_q <= replay_group;
     end
   end
 
-  // R2 COMPLETION
-  logic int_short;
-  logic fp_short;
-  logic dispatch_blocked;
+  if (Cfg.MovElim) begin : gen_move_state
+    always_ff @(posedge clk_i) begin
+      if (r1_advance) begin
+        r2_move_q <= r1_move;
+      end else if (decline_any) begin
+        r2_move_q <= replay_move;
+      end
+    end
 
-  // A recovery accepted in this cycle does not hold R2 back, because the
-  // restore or walk undoes its row, pops and map writes.
-  assign int_short        = r2_q.int_pops > int_window_count_i;
-  assign fp_short         = r2_q.fp_pops > fp_window_count_i;
-  assign dispatch_blocked = dispatch_valid_q & ~dispatch_ready_i;
-  assign r2_complete      = r2_valid_q & ~int_short & ~fp_short & row_avail_i & ~dispatch_blocked;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        r2_replay_q <= 1'b0;
+      end else begin
+        r2_replay_q <= ~kill_i & (decline_any | (r2_replay_q & ~r2_complete));
+      end
+    end
+  end else begin : gen_no_move_state
+    assign r2_move_q   = '0;
+    assign r2_replay_q = 1'b0;
+
+    logic unused_move;
+    assign unused_move = ^{r1_move, replay_move, r2_replay_q};
+  end
 
   // R2 ASSIGNMENT
-  logic [W-1:0][PregBits-1:0] new_preg;
-  logic [W-1:0][PregBits-1:0] last_preg_q;
+  logic [W-1:0][PregBits-1:0] alloc_preg;  // register taken from a list, p0 if none
+  logic [W-1:0][PregBits-1:0] dest_preg;  // final register of the destination
 
   // The muxes are AND-OR over the W real entries, so a non-power-of-two
   // width has no out-of-range select.
   always_comb begin
     for (int i = 0; i < W; i++) begin
-      new_preg[i] = '0;
+      alloc_preg[i] = '0;
       for (int k = 0; k < W; k++) begin
         if (r2_q.slot[i].rank == SlotBits'(k)) begin
-          new_preg[i] = new_preg[i]
-                      | (int_window_i[k] & {PregBits{r2_q.slot[i].alloc_int}})
-                      | (fp_window_i[k] & {PregBits{r2_q.slot[i].alloc_fp}});
+          alloc_preg[i] = alloc_preg[i]
+                        | (int_window_i[k] & {PregBits{r2_q.slot[i].alloc_int}})
+                        | (fp_window_i[k] & {PregBits{r2_q.slot[i].alloc_fp}});
         end
       end
     end
   end
 
   // R2 OPERAND SELECT
+  // Links only name slots that take a register or a zero idiom, because R1
+  // follows every kept move to its root.
   logic [W-1:0][Operands-1:0][PregBits-1:0] operand_preg;
 
   always_comb begin
@@ -367,7 +316,7 @@ module rmr_rename_pipe
         for (int k = 0; k < W; k++) begin
           if (r2_q.slot[i].operand[j].slot == SlotBits'(k)) begin
             operand_preg[i][j] = operand_preg[i][j]
-                               | (new_preg[k] & {PregBits{r2_q.slot[i].operand[j].link}})
+                               | (alloc_preg[k] & {PregBits{r2_q.slot[i].operand[j].link}})
                                | (last_preg_q[k] & {PregBits{r2_q.slot[i].operand[j].last}});
           end
         end
@@ -375,12 +324,122 @@ module rmr_rename_pipe
           operand_preg[i][j] = r2_q.slot[i].operand[j].map_preg;
         end
       end
+
+      dest_preg[i] = alloc_preg[i];
+      if (r2_move_q.slot[i].elim) begin
+        dest_preg[i] = r2_move_q.slot[i].source ? operand_preg[i][1] : operand_preg[i][0];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (r2_complete) begin
-      last_preg_q <= new_preg;
+      last_preg_q <= dest_preg;
+    end
+  end
+
+  // SHARE REQUESTS
+  always_comb begin
+    share_valid_o = '0;
+    share_fp_o    = '0;
+    share_preg_o  = '0;
+    share_new_o   = '0;
+    share_offers  = '0;
+    if (Cfg.MovElim) begin
+      for (int i = 0; i < W; i++) begin
+        share_valid_o[i] = r2_valid_q & r2_move_q.slot[i].share;
+        share_fp_o[i] = r2_q.slot[i].rd_fp;
+        share_preg_o[i] = r2_move_q.slot[i].source ? operand_preg[i][1] : operand_preg[i][0];
+        share_new_o[i]   = r2_move_q.slot[i].source ? r2_q.slot[i].operand[1].link
+                                                    : r2_q.slot[i].operand[0].link;
+        share_offers = share_offers + CountBits'(share_valid_o[i]);
+      end
+    end
+  end
+
+  assign declined      = Cfg.MovElim ? share_decline_i & share_valid_o : '0;
+  assign decline_any   = |declined;
+  assign share_apply_o = Cfg.MovElim & r2_complete;
+
+  // HINTS
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      hint_set_valid_o[i] = declined[i] & share_saturated_i[i] & r2_move_q.slot[i].root_map;
+      hint_set_fp_o[i]    = Cfg.MovElim & r2_q.slot[i].rd_fp;
+      hint_set_arch_o[i]  = r2_move_q.slot[i].root_arch;
+    end
+  end
+
+  // REPLAY
+  // Declined moves take registers, and every later slot of their list
+  // moves up in the same window. An operand that passed a declined move
+  // reads the youngest such move's new register.
+  logic [W:0][        W+1:0] replay_int_below;  // bit n: at least n integer allocations below
+  logic [W:0][        W+1:0] replay_fp_below;
+  logic [W:0][CountBits-1:0] replay_int_before;
+  logic [W:0][CountBits-1:0] replay_fp_before;
+
+  always_comb begin
+    replay_group = r2_q;
+    replay_move  = r2_move_q;
+    for (int i = 0; i < W; i++) begin
+      if (declined[i]) begin
+        replay_move.slot[i].elim       = 1'b0;
+        replay_move.slot[i].share      = 1'b0;
+        replay_group.slot[i].alloc_int = ~r2_q.slot[i].rd_fp;
+        replay_group.slot[i].alloc_fp  = r2_q.slot[i].rd_fp;
+      end
+    end
+
+    // Counts as thermometers, as in R1, because the declines come late
+    for (int i = 0; i <= W; i++) begin
+      replay_int_below[i]    = '0;
+      replay_fp_below[i]     = '0;
+      replay_int_below[i][0] = 1'b1;
+      replay_fp_below[i][0]  = 1'b1;
+      for (int k = 0; k < i; k++) begin
+        for (int n = W; n > 0; n--) begin
+          replay_int_below[i][n] = replay_int_below[i][n]
+                                 | (replay_int_below[i][n-1] & replay_group.slot[k].alloc_int);
+          replay_fp_below[i][n] = replay_fp_below[i][n]
+                                | (replay_fp_below[i][n-1] & replay_group.slot[k].alloc_fp);
+        end
+      end
+
+      replay_int_before[i] = '0;
+      replay_fp_before[i]  = '0;
+      for (int n = 1; n <= W; n++) begin
+        if (replay_int_below[i][n] && !replay_int_below[i][n+1]) begin
+          replay_int_before[i] |= CountBits'(n);
+        end
+        if (replay_fp_below[i][n] && !replay_fp_below[i][n+1]) begin
+          replay_fp_before[i] |= CountBits'(n);
+        end
+      end
+    end
+
+    for (int i = 0; i < W; i++) begin
+      replay_group.slot[i].rank = replay_group.slot[i].alloc_fp ? SlotBits'(replay_fp_before[i])
+                                                                : SlotBits'(replay_int_before[i]);
+    end
+    replay_group.int_pops = replay_int_before[W];
+    replay_group.fp_pops  = replay_fp_before[W];
+
+    for (int i = 0; i < W; i++) begin
+      for (int j = 0; j < Operands; j++) begin
+        logic [W-1:0] passed;
+        passed = r2_move_q.slot[i].chain[j] & declined;
+        if (passed != '0) begin
+          replay_group.slot[i].operand[j].link = 1'b1;
+          replay_group.slot[i].operand[j].last = 1'b0;
+          replay_move.slot[i].chain[j]         = '0;
+          for (int k = 0; k < W; k++) begin
+            if (passed[k]) begin
+              replay_group.slot[i].operand[j].slot = SlotBits'(k);
+            end
+          end
+        end
+      end
     end
   end
 
@@ -390,7 +449,7 @@ module rmr_rename_pipe
       map_write_valid_o[i] = r2_complete & r2_q.slot[i].rd_valid;
       map_write_fp_o[i]    = r2_q.slot[i].rd_fp;
       map_write_arch_o[i]  = r2_q.slot[i].rd;
-      map_write_preg_o[i]  = new_preg[i];
+      map_write_preg_o[i]  = dest_preg[i];
     end
   end
 
@@ -409,7 +468,8 @@ module rmr_rename_pipe
         log_alloc_entry_o[i].rd_fp    = r2_q.slot[i].rd_fp;
         log_alloc_entry_o[i].rd       = r2_q.slot[i].rd;
         log_alloc_entry_o[i].alloc    = r2_q.slot[i].alloc_int | r2_q.slot[i].alloc_fp;
-        log_alloc_entry_o[i].new_preg = new_preg[i];
+        log_alloc_entry_o[i].share    = r2_move_q.slot[i].share;
+        log_alloc_entry_o[i].new_preg = dest_preg[i];
         log_alloc_entry_o[i].old_preg = operand_preg[i][OldDest];
       end
     end
@@ -432,8 +492,19 @@ module rmr_rename_pipe
   assign snap_capture_o      = r2_complete & r2_q.snap_want & snap_any_free;
   assign snap_capture_id_o   = snap_free_id;
   assign snap_capture_slot_o = r2_q.snap_slot;
-  assign int_snap_pops_o     = r2_q.snap_int_pops;
-  assign fp_snap_pops_o      = r2_q.snap_fp_pops;
+
+  // Pops up to the branch are counted here and not in R1, which keeps them
+  // off the R1 path through the move pre-decline.
+  always_comb begin
+    int_snap_pops_o = '0;
+    fp_snap_pops_o  = '0;
+    for (int i = 0; i < W; i++) begin
+      if (SlotBits'(i) <= r2_q.snap_slot) begin
+        int_snap_pops_o = int_snap_pops_o + CountBits'(r2_q.slot[i].alloc_int);
+        fp_snap_pops_o  = fp_snap_pops_o + CountBits'(r2_q.slot[i].alloc_fp);
+      end
+    end
+  end
 
   // DISPATCH REGISTER
   logic          dispatch_valid_d;
@@ -448,7 +519,8 @@ module rmr_rename_pipe
         dispatch_d.slot[i].valid      = 1'b1;
         dispatch_d.slot[i].rd.valid   = r2_q.slot[i].rd_valid;
         dispatch_d.slot[i].rd.fp      = r2_q.slot[i].rd_valid & r2_q.slot[i].rd_fp;
-        dispatch_d.slot[i].rd.preg    = new_preg[i];
+        dispatch_d.slot[i].rd.preg    = dest_preg[i];
+        dispatch_d.slot[i].move_elim  = r2_move_q.slot[i].elim;
         dispatch_d.slot[i].zero_idiom = r2_q.slot[i].zero_idiom;
         dispatch_d.slot[i].payload    = r2_q.slot[i].payload;
         if (r2_q.slot[i].src_valid[0]) begin
@@ -494,41 +566,67 @@ module rmr_rename_pipe
   assign dispatch_rsp_o   = dispatch_q;
 
   // EVENTS
-  logic [CountBits-1:0] move_count;
-  logic [CountBits-1:0] zero_idiom_count;
+  logic   [CountBits-1:0] move_count;
+  logic   [CountBits-1:0] elim_count;
+  logic   [CountBits-1:0] zero_idiom_count;
+  logic   [CountBits-1:0] predecline_saturated_count;
+  logic   [CountBits-1:0] predecline_full_count;
+  logic   [CountBits-1:0] decline_saturated_count;
+  logic   [CountBits-1:0] decline_full_count;
+  event_t                 event_d;
+  event_t                 event_q;
 
   always_comb begin
-    move_count       = '0;
-    zero_idiom_count = '0;
+    move_count                 = '0;
+    elim_count                 = '0;
+    zero_idiom_count           = '0;
+    predecline_saturated_count = '0;
+    predecline_full_count      = '0;
+    decline_saturated_count    = '0;
+    decline_full_count         = '0;
     for (int i = 0; i < W; i++) begin
-      move_count       = move_count + CountBits'(r2_q.slot[i].move);
+      move_count = move_count + CountBits'(r2_q.slot[i].move);
+      elim_count = elim_count + CountBits'(r2_move_q.slot[i].elim);
       zero_idiom_count = zero_idiom_count + CountBits'(r2_q.slot[i].zero_idiom);
+      predecline_saturated_count = predecline_saturated_count
+                                 + CountBits'(r2_move_q.slot[i].predecline_saturated);
+      predecline_full_count = predecline_full_count + CountBits'(r2_move_q.slot[i].predecline_full);
+      decline_saturated_count = decline_saturated_count
+                              + CountBits'(declined[i] & share_saturated_i[i]);
+      decline_full_count = decline_full_count + CountBits'(declined[i] & !share_saturated_i[i]);
     end
   end
 
   always_comb begin
-    event_o                  = '0;
-    event_o.renamed          = r2_complete ? r2_q.length : '0;
-    event_o.move_eligible    = r2_complete ? move_count : '0;
-    event_o.zero_idiom       = r2_complete ? zero_idiom_count : '0;
-    event_o.snap_taken       = snap_capture_o;
-    event_o.snap_unavailable = r2_complete & r2_q.snap_want & ~snap_any_free;
-    event_o.walk_cycle       = walk_cycle_i;
-    event_o.stall_int_regs   = r2_valid_q & int_short;
-    event_o.stall_fp_regs    = r2_valid_q & fp_short;
-    event_o.stall_row        = r2_valid_q & ~row_avail_i;
-    event_o.stall_dispatch   = r2_valid_q & dispatch_blocked;
-    event_o.stall_recovery   = rec_busy_i;
+    event_d                      = '0;
+    event_d.renamed              = r2_complete ? r2_q.length : '0;
+    event_d.move_eligible        = r2_complete ? move_count : '0;
+    event_d.move_eliminated      = r2_complete ? elim_count : '0;
+    event_d.zero_idiom           = r2_complete ? zero_idiom_count : '0;
+    event_d.predecline_saturated = r2_complete ? predecline_saturated_count : '0;
+    event_d.predecline_full      = r2_complete ? predecline_full_count : '0;
+    event_d.decline_saturated    = decline_saturated_count;
+    event_d.decline_full         = decline_full_count;
+    event_d.trim                 = trim_i;
+    event_d.snap_taken           = snap_capture_o;
+    event_d.snap_unavailable     = r2_complete & r2_q.snap_want & ~snap_any_free;
+    event_d.walk_cycle           = walk_cycle_i;
+    event_d.stall_int_regs       = r2_valid_q & int_short;
+    event_d.stall_fp_regs        = r2_valid_q & fp_short;
+    event_d.stall_row            = r2_valid_q & ~row_avail_i;
+    event_d.stall_dispatch       = r2_valid_q & dispatch_blocked;
+    event_d.stall_recovery       = rec_busy_i;
   end
 
-    assign hint_set_valid_o = '0;
-  assign hint_set_fp_o    = '0;
-  assign hint_set_arch_o  = '0;
-  assign share_valid_o    = '0;
-  assign share_fp_o       = '0;
-  assign share_preg_o     = '0;
-  assign share_new_o      = '0;
-  assign share_apply_o    = 1'b0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q <= '0;
+    end else begin
+      event_q <= event_d;
+    end
+  end
+
+  assign event_o = event_q;
 
   // ASSERTIONS
   a_handshake_known :
@@ -619,7 +717,7 @@ module rmr_rename_pipe
 
     a_no_p0_alloc :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r2_complete && r2_q.slot[i].alloc_int |-> new_preg[i] != '0)
+      r2_complete && r2_q.slot[i].alloc_int |-> alloc_preg[i] != '0)
     else $error("p0 allocated");
 
     for (genvar j = 0; j < Operands; j++) begin : gen_operand
@@ -636,6 +734,118 @@ module rmr_rename_pipe
               && r2_q.slot[r2_q.slot[i].operand[j].slot].rd_valid)
         else $error("in-group link to no older writer");
       end
+    end
+  end
+
+  // Move elimination
+  if (Cfg.MovElim) begin : gen_move_checks
+    logic [W-1:0]               kept;
+    logic [W-1:1][SlotBits-1:0] share_root_slot;
+
+    always_comb begin
+      for (int i = 0; i < W; i++) begin
+        kept[i] = r2_move_q.slot[i].elim;
+      end
+      for (int i = 1; i < W; i++) begin
+        share_root_slot[i] = r2_move_q.slot[i].source ? r2_q.slot[i].operand[1].slot
+                                                      : r2_q.slot[i].operand[0].slot;
+      end
+    end
+
+    a_replay_not_declined :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) r2_valid_q && r2_replay_q |-> !decline_any)
+    else $error("replay declined");
+
+    a_decline_offered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (share_decline_i & ~share_valid_o) == '0)
+    else $error("decline of a share that was not offered");
+
+    a_saturated_declined :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (share_saturated_i & share_valid_o & ~share_decline_i) == '0)
+    else $error("saturation cause without a decline");
+
+    // R1 takes a hint without looking at the register, so a p0 root is
+    // always eliminated only while the map keeps hints off p0.
+    for (genvar p = 0; p < Ports; p++) begin : gen_move_port
+      a_no_hint_on_p0 :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        r1_valid_q && map_read_hint_i[p] && !map_read_fp_o[p] |-> map_read_preg_i[p] != '0)
+      else $error("saturation hint on a mapping to p0");
+    end
+
+    for (genvar i = 0; i < W; i++) begin : gen_move_slot
+      a_share_from_candidate :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        share_valid_o[i] |-> r2_q.slot[i].move && r2_move_q.slot[i].elim)
+      else $error("share request from a slot that is no kept move");
+
+      a_elim_no_pop :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        r2_valid_q && r2_move_q.slot[i].elim
+        |-> r2_q.slot[i].move && !r2_q.slot[i].alloc_int && !r2_q.slot[i].alloc_fp)
+      else $error("eliminated move takes a register");
+
+      a_share_not_p0 :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        share_valid_o[i] |-> share_fp_o[i] || share_preg_o[i] != '0)
+      else $error("share of p0 offered");
+
+      a_unshared_elim_p0 :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        r2_complete && r2_move_q.slot[i].elim && !r2_move_q.slot[i].share
+        |-> !r2_q.slot[i].rd_fp && dest_preg[i] == '0)
+      else $error("eliminated move without a share and a root other than p0");
+
+      if (i == 0) begin : gen_first
+        a_no_new_share_slot0 :
+        assert property (@(posedge clk_i) disable iff (!rst_ni) share_valid_o[i] |-> !share_new_o[i])
+        else $error("new-register share in slot 0");
+      end else begin : gen_later
+        a_new_share_in_group :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+          share_valid_o[i] && share_new_o[i]
+          |-> share_root_slot[i] < SlotBits'(i)
+              && (r2_q.slot[share_root_slot[i]].alloc_int || r2_q.slot[share_root_slot[i]].alloc_fp))
+        else $error("new-register share of a slot that takes no register");
+      end
+
+      a_dispatch_elim_source :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dispatch_valid_o && dispatch_rsp_o.slot[i].move_elim
+        |-> (dispatch_rsp_o.slot[i].rs1.valid
+             && dispatch_rsp_o.slot[i].rd.preg == dispatch_rsp_o.slot[i].rs1.preg)
+            || (dispatch_rsp_o.slot[i].rs2.valid
+             && dispatch_rsp_o.slot[i].rd.preg == dispatch_rsp_o.slot[i].rs2.preg))
+      else $error("eliminated move does not take its source register");
+
+      for (genvar j = 0; j < Operands; j++) begin : gen_move_operand
+        // The buffer declines a suffix of the requests of one register, so
+        // a chain meets a decline at its first hop.
+        a_chain_decline_first_hop :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (r2_move_q.slot[i].chain[j] & declined) != '0
+          |-> (r2_move_q.slot[i].chain[j] & declined) > (r2_move_q.slot[i].chain[j] & ~declined))
+        else $error("chain passes a declined move behind a kept one");
+
+        a_chain_kept_older_moves :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+          r2_valid_q |-> (r2_move_q.slot[i].chain[j] & ~kept) == '0
+                         && r2_move_q.slot[i].chain[j][W-1:i] == '0)
+        else $error("chain names a slot that is no older kept move");
+      end
+    end
+  end else begin : gen_plain_checks
+    a_no_sharing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      share_valid_o == '0 && !share_apply_o && hint_set_valid_o == '0)
+    else $error("share request in a build without move elimination");
+
+    for (genvar i = 0; i < W; i++) begin : gen_plain_slot
+      a_no_move_elim :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dispatch_valid_o |-> !dispatch_rsp_o.slot[i].move_elim)
+      else $error("move_elim set in a build without move elimination");
     end
   end
 

@@ -7,6 +7,7 @@ rtl/rmr_rename_log.sv
 rtl/rmr_commit_map.sv
 rtl/rmr_recovery.sv
 rtl/rmr_share_buffer.sv
+rtl/rmr_rename_r1.sv
 rtl/rmr_rename_pipe.sv
 rtl/rmr_rat.sv
 dv/tb/rmr_tb_top.sv

@@ -1,0 +1,461 @@
+// R1 of the rename pipeline: operand pointers, move chains and pre-decline.
+module rmr_rename_r1
+  import rmr_pkg::*;
+#(
+    parameter  rmr_cfg_t    Cfg            = RmrCfgDefault,
+    parameter  type         decode_req_t   = logic,
+    parameter  type         dec_slot_t     = logic,
+    parameter  type         stage_group_t  = logic,
+    parameter  type         stage_move_t   = logic,
+    localparam int unsigned W              = Cfg.Width,
+    localparam int unsigned Ports          = 4 * W,
+    localparam int unsigned PregBits       = rmr_preg_bits(Cfg),
+    localparam int unsigned ArchBits       = rmr_arch_bits(Cfg),
+    localparam int unsigned SlotBits       = rmr_slot_bits(Cfg),
+    localparam int unsigned CountBits      = rmr_count_bits(Cfg),
+    localparam int unsigned ShareCountBits = rmr_share_count_bits(Cfg)
+) (
+    input decode_req_t         group_i,
+    input dec_slot_t   [W-1:0] dec_i,
+
+    output logic [Ports-1:0]               map_read_fp_o,
+    output logic [Ports-1:0][ArchBits-1:0] map_read_arch_o,
+    input  logic [Ports-1:0][PregBits-1:0] map_read_preg_i,
+    input  logic [Ports-1:0]               map_read_hint_i,
+
+    input logic                              r2_valid_i,
+    input stage_group_t                      r2_group_i,
+    input stage_move_t                       r2_move_i,
+    input logic         [     CountBits-1:0] share_offers_i,       // shares R2 offers this cycle
+    input logic         [ShareCountBits-1:0] share_free_entries_i,
+
+    output stage_group_t group_o,
+    output stage_move_t  move_o
+);
+
+  localparam int unsigned Operands = 4;  // rs1, rs2, rs3 and the old destination
+  localparam int unsigned OldDest = 3;
+  localparam int unsigned SumBits = rmr_max(ShareCountBits, CountBits) + 1;
+
+  // MAP READS
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      for (int j = 0; j < 3; j++) begin
+        map_read_fp_o[Operands*i+j]   = dec_i[i].src_fp[j];
+        map_read_arch_o[Operands*i+j] = dec_i[i].src[j];
+      end
+      map_read_fp_o[Operands*i+OldDest]   = dec_i[i].rd_fp;
+      map_read_arch_o[Operands*i+OldDest] = dec_i[i].rd;
+    end
+  end
+
+  // DIRECT POINTERS
+  // A pointer into R2 is only taken when R2 completes in the same cycle, so
+  // the last-group register holds its target when this group reaches R2.
+  logic [W-1:0]                             writes;
+  logic [W-1:0][Operands-1:0]               operand_fp;
+  logic [W-1:0][Operands-1:0][ArchBits-1:0] operand_arch;
+  logic [W-1:0][Operands-1:0]               operand_link;
+  logic [W-1:0][Operands-1:0][SlotBits-1:0] operand_link_slot;
+  logic [W-1:0][Operands-1:0][       W-1:0] r2_match;
+  logic [W-1:0][Operands-1:0]               direct_last;
+  logic [W-1:0][Operands-1:0][SlotBits-1:0] direct_slot;
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      writes[i] = dec_i[i].valid & dec_i[i].rd_valid;
+      for (int j = 0; j < 3; j++) begin
+        operand_fp[i][j]        = dec_i[i].src_fp[j];
+        operand_arch[i][j]      = dec_i[i].src[j];
+        operand_link[i][j]      = dec_i[i].src_link[j];
+        operand_link_slot[i][j] = dec_i[i].src_slot[j];
+      end
+      operand_fp[i][OldDest]        = dec_i[i].rd_fp;
+      operand_arch[i][OldDest]      = dec_i[i].rd;
+      operand_link[i][OldDest]      = dec_i[i].old_link;
+      operand_link_slot[i][OldDest] = dec_i[i].old_slot;
+
+      for (int j = 0; j < Operands; j++) begin
+        for (int k = 0; k < W; k++) begin
+          r2_match[i][j][k] = r2_valid_i & r2_group_i.slot[k].rd_valid
+                            & r2_group_i.slot[k].last_writer
+                            & (r2_group_i.slot[k].rd_fp == operand_fp[i][j])
+                            & (r2_group_i.slot[k].rd == operand_arch[i][j]);
+        end
+        direct_last[i][j] = ~operand_link[i][j] & (|r2_match[i][j]);
+        direct_slot[i][j] = operand_link[i][j] ? operand_link_slot[i][j] : '0;
+
+        // The last writer of a register in R2 is unique, so an OR encodes it.
+        for (int k = 0; k < W; k++) begin
+          if (!operand_link[i][j] && r2_match[i][j][k]) begin
+            direct_slot[i][j] |= SlotBits'(k);
+          end
+        end
+      end
+    end
+  end
+
+  // FINAL POINTERS AND MOVES
+  logic [W-1:0][Operands-1:0]               final_link;
+  logic [W-1:0][Operands-1:0]               final_last;
+  logic [W-1:0][Operands-1:0][SlotBits-1:0] final_slot;
+  logic [W-1:0][Operands-1:0][PregBits-1:0] final_map_preg;
+  logic [W-1:0]                             eliminated;
+
+  if (Cfg.MovElim) begin : gen_chain
+    logic [W-1:0][Operands-1:0][W-1:0] writer;  // older slot written, one-hot
+    logic [W-1:0][Operands-1:0] seen;  // written by the group in R2
+    logic [W-1:0] zero_idioms;
+    logic [W-1:0] r2_zero;  // slots of R2 whose result is p0
+    logic [W-1:0] candidate;
+    logic [W-1:0][1:0] source;  // one-hot rs1 or rs2
+    logic [W-1:0][Operands-1:0][W-1:0] hop;  // first move on the way
+    logic [W-1:0] terminal;  // move whose source is no move
+    logic [W-1:0][W-1:0] reach;  // moves behind a move's source
+    logic [W-1:0][W-1:0] reach_next;
+    logic [W-1:0][Operands-1:0][W-1:0] chain;  // moves passed through, all kept
+    logic [W-1:0][Operands-1:0][W-1:0] deepest;  // oldest move of the chain
+    logic [W-1:0][Operands-1:0] direct_zero;  // direct pointer reads p0
+    logic [W-1:0][Operands-1:0] root_link;
+    logic [W-1:0][Operands-1:0] root_last;
+    logic [W-1:0][Operands-1:0][SlotBits-1:0] root_slot;
+    logic [W-1:0][Operands-1:0][PregBits-1:0] root_map_preg;
+    logic [W-1:0][Operands-1:0][ArchBits-1:0] root_arch;
+    logic [W-1:0][Operands-1:0] root_zero;
+    logic [W-1:0] source_zero;  // direct source reads p0
+    logic [W-1:0] move_zero;  // root of the move is p0
+    logic [W-1:0] hinted;
+    logic [W-1:0] counted;  // moves that count for entries
+    logic [W:0][W:0] at_least;  // thermometer of counted moves below
+    logic [W:0] room_is;  // one-hot free entries left, 0 if none
+    logic [W-1:0] over;  // counted past the free entries
+    logic [W-1:0] full;
+    logic [SumBits-1:0] room;
+
+    // Writers in the group and in R2
+    always_comb begin
+      for (int i = 0; i < W; i++) begin
+        for (int j = 0; j < Operands; j++) begin
+          for (int m = 0; m < W; m++) begin
+            writer[i][j][m] = operand_link[i][j] && operand_link_slot[i][j] == SlotBits'(m);
+          end
+          seen[i][j] = r2_match[i][j] != '0;
+        end
+      end
+    end
+
+    // Full chains
+    // The hops between moves are closed by squaring, so the depth grows
+    // with the log of the width and not with the chain length. A chain is
+    // one hop and the closure behind it, so the closure needs W - 2 hops.
+    always_comb begin
+      for (int i = 0; i < W; i++) begin
+        candidate[i] = writes[i] & dec_i[i].move;
+        source[i]    = dec_i[i].move_src ? 2'b10 : 2'b01;
+      end
+
+      for (int i = 0; i < W; i++) begin
+        for (int j = 0; j < Operands; j++) begin
+          hop[i][j] = writer[i][j] & candidate;
+        end
+        reach[i]    = candidate[i] ? (source[i][1] ? hop[i][1] : hop[i][0]) : '0;
+        terminal[i] = candidate[i] & (reach[i] == '0);
+      end
+
+      for (int step = 1; step + 2 < W; step = step * 2) begin
+        reach_next = reach;
+        for (int i = 0; i < W; i++) begin
+          for (int m = 0; m < W; m++) begin
+            if (reach[i][m]) begin
+              reach_next[i] |= reach[m];
+            end
+          end
+        end
+        reach = reach_next;
+      end
+
+      for (int i = 0; i < W; i++) begin
+        for (int j = 0; j < Operands; j++) begin
+          chain[i][j] = hop[i][j];
+          for (int m = 0; m < W; m++) begin
+            if (hop[i][j][m]) begin
+              chain[i][j] |= reach[m];
+            end
+          end
+          deepest[i][j] = chain[i][j] & terminal;
+        end
+      end
+    end
+
+    // Roots of the full chains
+    // The root is the direct pointer of the deepest move's source, so the
+    // late map data passes a single select.
+    always_comb begin
+      for (int i = 0; i < W; i++) begin
+        zero_idioms[i] = dec_i[i].zero_idiom;
+        r2_zero[i] = r2_group_i.slot[i].zero_idiom
+                   | (r2_move_i.slot[i].elim & ~r2_move_i.slot[i].share);
+      end
+
+      for (int i = 0; i < W; i++) begin
+        for (int j = 0; j < Operands; j++) begin
+          // The group in R2 completes in this cycle, and its p0 results
+          // are its zero idioms and its unshared eliminated moves.
+          if (operand_link[i][j]) begin
+            direct_zero[i][j] = (writer[i][j] & zero_idioms) != '0;
+          end else if (seen[i][j]) begin
+            direct_zero[i][j] = (r2_match[i][j] & r2_zero) != '0;
+          end else begin
+            direct_zero[i][j] = map_read_preg_i[Operands*i+j] == '0;
+          end
+          direct_zero[i][j] &= ~operand_fp[i][j];
+        end
+      end
+
+      for (int i = 0; i < W; i++) begin
+        for (int j = 0; j < Operands; j++) begin
+          if (chain[i][j] == '0) begin
+            root_link[i][j]     = operand_link[i][j];
+            root_last[i][j]     = direct_last[i][j];
+            root_slot[i][j]     = direct_slot[i][j];
+            root_map_preg[i][j] = map_read_preg_i[Operands*i+j];
+            root_arch[i][j]     = operand_arch[i][j];
+            root_zero[i][j]     = direct_zero[i][j];
+          end else begin
+            root_link[i][j]     = 1'b0;
+            root_last[i][j]     = 1'b0;
+            root_slot[i][j]     = '0;
+            root_map_preg[i][j] = '0;
+            root_arch[i][j]     = '0;
+            root_zero[i][j]     = 1'b0;
+            for (int m = 0; m < W; m++) begin
+              for (int s = 0; s < 2; s++) begin
+                if (deepest[i][j][m] && source[m][s]) begin
+                  root_link[i][j] |= operand_link[m][s];
+                  root_last[i][j] |= direct_last[m][s];
+                  root_slot[i][j] |= direct_slot[m][s];
+                  root_map_preg[i][j] |= map_read_preg_i[Operands*m+s];
+                  root_arch[i][j] |= operand_arch[m][s];
+                  root_zero[i][j] |= direct_zero[m][s];
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // p0 roots of the moves
+    always_comb begin
+      for (int i = 0; i < W; i++) begin
+        source_zero[i] = source[i][1] ? direct_zero[i][1] : direct_zero[i][0];
+      end
+      for (int i = 0; i < W; i++) begin
+        move_zero[i] = terminal[i] & source_zero[i];
+        for (int m = 0; m < W; m++) begin
+          move_zero[i] |= (source[i][1] ? chain[i][1][m] : chain[i][0][m]) & terminal[m]
+                        & source_zero[m];
+        end
+      end
+    end
+
+    // Pre-decline
+    // A hint counts only for a move that reads its source from the map
+    // itself, and a mapping to p0 never carries one. A move with a p0 root
+    // is counted for the entries but never pre-declined, which keeps the
+    // late root out of the count.
+    always_comb begin
+      for (int i = 0; i < W; i++) begin
+        hinted[i] = 1'b0;
+        for (int s = 0; s < 2; s++) begin
+          if (source[i][s]) begin
+            hinted[i] = candidate[i] & ~operand_link[i][s] & ~seen[i][s] & map_read_hint_i[Operands*i+s];
+          end
+        end
+        counted[i] = candidate[i] & ~hinted[i];
+      end
+
+      for (int i = 0; i <= W; i++) begin
+        at_least[i] = '0;
+        at_least[i][0] = 1'b1;
+        for (int k = 0; k < i; k++) begin
+          for (int n = W; n > 0; n--) begin
+            at_least[i][n] = at_least[i][n] | (at_least[i][n-1] & counted[k]);
+          end
+        end
+      end
+
+      // Q + k > F, with k counted from one
+      room = SumBits'(share_free_entries_i) - SumBits'(share_offers_i);
+      for (int n = 0; n <= W; n++) begin
+        room_is[n] = $signed(room) <= $signed(SumBits'(0)) ? n == 0 : room == SumBits'(n);
+      end
+      for (int i = 0; i < W; i++) begin
+        over[i] = counted[i] & ((at_least[i] & room_is) != '0);
+      end
+      full       = over & ~move_zero;
+      eliminated = candidate & ~hinted & ~full;
+    end
+
+    // Final pointers
+    // A chain stops at a pre-declined move, whose new register is read.
+    // Pre-decline for entries takes a suffix of the moves and the hint only
+    // the deepest, so the first hop and the deepest move are the only cuts.
+    // Every move of a chain shares its root, so the root of the operand
+    // stands for the first hop's.
+    always_comb begin
+      move_o = '0;
+      for (int i = 0; i < W; i++) begin
+        for (int j = 0; j < Operands; j++) begin
+          logic cut_first;
+          logic cut_deep;
+
+          cut_first = ((hop[i][j] & over) != '0) & ~root_zero[i][j];
+          cut_deep = (deepest[i][j] & hinted) != '0;
+
+          final_map_preg[i][j] = root_map_preg[i][j];
+          if (cut_first) begin
+            final_link[i][j] = 1'b1;
+            final_last[i][j] = 1'b0;
+            final_slot[i][j] = operand_link_slot[i][j];
+          end else if (cut_deep) begin
+            final_link[i][j] = 1'b1;
+            final_last[i][j] = 1'b0;
+            final_slot[i][j] = '0;
+            for (int m = 0; m < W; m++) begin
+              if (deepest[i][j][m]) begin
+                final_slot[i][j] |= SlotBits'(m);
+              end
+            end
+            move_o.slot[i].chain[j] = chain[i][j] & ~deepest[i][j];
+          end else begin
+            final_link[i][j] = root_link[i][j];
+            final_last[i][j] = root_last[i][j];
+            final_slot[i][j] = root_slot[i][j];
+            move_o.slot[i].chain[j] = chain[i][j];
+          end
+        end
+
+        move_o.slot[i].elim                 = eliminated[i];
+        move_o.slot[i].share                = eliminated[i] & ~move_zero[i];
+        move_o.slot[i].source               = dec_i[i].move_src;
+        move_o.slot[i].predecline_saturated = hinted[i];
+        move_o.slot[i].predecline_full      = full[i];
+        for (int s = 0; s < 2; s++) begin
+          if (source[i][s]) begin
+            move_o.slot[i].root_map  = ~final_link[i][s] & ~final_last[i][s];
+            move_o.slot[i].root_arch = root_arch[i][s];
+          end
+        end
+      end
+    end
+
+  end else begin : gen_direct
+    always_comb begin
+      for (int i = 0; i < W; i++) begin
+        for (int j = 0; j < Operands; j++) begin
+          final_link[i][j]     = operand_link[i][j];
+          final_last[i][j]     = direct_last[i][j];
+          final_slot[i][j]     = direct_slot[i][j];
+          final_map_preg[i][j] = map_read_preg_i[Operands*i+j];
+        end
+      end
+      eliminated = '0;
+      move_o     = '0;
+    end
+
+    logic unused_inputs;
+    assign unused_inputs = ^{map_read_hint_i, r2_move_i, share_offers_i, share_free_entries_i};
+  end
+
+  // ALLOCATION ORDER
+  // The counts below each slot are formed as thermometers, one gate per
+  // slot, because the moves that allocate are known late in R1.
+  logic [W-1:0]                alloc_int;
+  logic [W-1:0]                alloc_fp;
+  logic [  W:0][        W+1:0] int_below;  // bit n: at least n integer allocations below
+  logic [  W:0][        W+1:0] fp_below;
+  logic [  W:0][CountBits-1:0] int_before;  // integer allocations of slots below
+  logic [  W:0][CountBits-1:0] fp_before;
+  logic [W-1:0]                snap_branch;
+  logic [W-1:0]                snap_first;
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      alloc_int[i]   = writes[i] & ~dec_i[i].rd_fp & ~dec_i[i].zero_idiom & ~eliminated[i];
+      alloc_fp[i]    = writes[i] & dec_i[i].rd_fp & ~eliminated[i];
+      snap_branch[i] = dec_i[i].valid & dec_i[i].branch & group_i.slot[i].low_conf;
+    end
+
+    for (int i = 0; i <= W; i++) begin
+      int_below[i]    = '0;
+      fp_below[i]     = '0;
+      int_below[i][0] = 1'b1;
+      fp_below[i][0]  = 1'b1;
+      for (int k = 0; k < i; k++) begin
+        for (int n = W; n > 0; n--) begin
+          int_below[i][n] = int_below[i][n] | (int_below[i][n-1] & alloc_int[k]);
+          fp_below[i][n]  = fp_below[i][n] | (fp_below[i][n-1] & alloc_fp[k]);
+        end
+      end
+
+      int_before[i] = '0;
+      fp_before[i]  = '0;
+      for (int n = 1; n <= W; n++) begin
+        if (int_below[i][n] && !int_below[i][n+1]) begin
+          int_before[i] |= CountBits'(n);
+        end
+        if (fp_below[i][n] && !fp_below[i][n+1]) begin
+          fp_before[i] |= CountBits'(n);
+        end
+      end
+    end
+
+    for (int i = 0; i < W; i++) begin
+      snap_first[i] = snap_branch[i];
+      for (int k = 0; k < i; k++) begin
+        snap_first[i] = snap_first[i] & ~snap_branch[k];
+      end
+    end
+  end
+
+  // RESULT
+  logic unused_fields;
+  assign unused_fields = ^{group_i.history, r2_group_i.length, r2_group_i.int_pops, r2_group_i.fp_pops,
+                           r2_group_i.snap_want, r2_group_i.snap_slot};
+
+  always_comb begin
+    group_o = '0;
+    for (int i = 0; i < W; i++) begin
+      group_o.slot[i].valid = dec_i[i].valid;
+      group_o.slot[i].rd_valid = writes[i];
+      group_o.slot[i].rd_fp = dec_i[i].rd_fp;
+      group_o.slot[i].rd = dec_i[i].rd;
+      group_o.slot[i].last_writer = dec_i[i].last_writer;
+      group_o.slot[i].alloc_int = alloc_int[i];
+      group_o.slot[i].alloc_fp = alloc_fp[i];
+      group_o.slot[i].rank = alloc_fp[i] ? SlotBits'(fp_before[i]) : SlotBits'(int_before[i]);
+      group_o.slot[i].src_valid = dec_i[i].src_valid;
+      group_o.slot[i].src_fp = dec_i[i].src_fp;
+      group_o.slot[i].zero_idiom = writes[i] & dec_i[i].zero_idiom;
+      group_o.slot[i].move = writes[i] & dec_i[i].move;
+      group_o.slot[i].payload = group_i.slot[i].payload;
+
+      for (int j = 0; j < Operands; j++) begin
+        group_o.slot[i].operand[j].link     = final_link[i][j];
+        group_o.slot[i].operand[j].last     = final_last[i][j];
+        group_o.slot[i].operand[j].slot     = final_slot[i][j];
+        group_o.slot[i].operand[j].map_preg = final_map_preg[i][j];
+      end
+
+      group_o.length = group_o.length + CountBits'(dec_i[i].valid);
+      if (snap_first[i]) begin
+        group_o.snap_want = 1'b1;
+        group_o.snap_slot = SlotBits'(i);
+      end
+    end
+    group_o.int_pops = int_before[W];
+    group_o.fp_pops  = fp_before[W];
+  end
+
+endmodule
