@@ -8,10 +8,10 @@ specification (``interface.rst``), which is the reference where the two
 differ.
 
 We follow the sharing scheme of "Cost-Effective Physical Register Sharing"
-(sections on the in-flight shared register buffer and its users) for the
-features that are still to come. The plain build described here keeps the
-same row, log and recovery structure, so the features add to it without
-moving it.
+(sections on the in-flight shared register buffer and its users). Move
+elimination is its first user. Memory bypass, the second, is not built yet.
+The plain build has the same row, log and recovery structure, without the
+buffer, the hints and the log's share flags.
 
 Units
 -----
@@ -50,7 +50,15 @@ Units
    * - ``rmr_recovery``
      - snapshot valid bits, positions and resolved bits, recovery point,
        state
-     - intake, acceptance, restore, walk, exception copy
+     - intake, acceptance, restore, walk, exception copy and share walk
+   * - ``rmr_share_buffer``
+     - 32 entries, 12 snapshots of valid bits and biased ``referenced``
+       counters
+     - share match and allocation, commit match and free test, retire,
+       restore, walk decrement, trim, zombie release
+   * - ``rmr_clock_gate``
+     - nothing
+     - technology wrapper of the clock gate on each snapshot bank
 
 Block diagram
 -------------
@@ -147,6 +155,70 @@ row. C2 holds the entries it read and, for each committed slot with a
 destination, writes the architectural map (the youngest slot wins), releases
 the old mapping unless it is p0, and advances the committed heads. The
 block never refuses a commit outside reset.
+
+Sharing buffer
+--------------
+
+Each entry holds a valid and a zombie bit, the class and register number,
+``referenced``, ``committed`` and ``retired`` counters, and a trim bias, all
+of ``CounterBits``. A register with no entry is singly mapped.
+
+The six rename ports carry R2's share requests in slot order. Requests for
+one register are grouped by comparing the ports pairwise, and each request
+gets its rank in its group. A request that matches an entry is declined for
+saturation when its rank exceeds the entry's headroom (the complement of
+``referenced``, because the limit is all ones). Registers without an entry
+are counted in slot order of their first request, and the ones past the
+entries free at the start of the cycle are declined as full. The declines
+depend only on the requests and on registered state, so the pipeline's
+completion can wait for them. When the group completes, each new register
+takes the free entry whose rank among the free entries equals its own rank.
+
+The walk's decrements use the same match ports, because the pipeline is
+empty during a recovery. The six commit lanes have match ports of their
+own. Each lane makes the free test itself: its rank among the lanes that
+name one register is compared with ``referenced`` less ``committed`` of the
+entry it matches, which gives the test on the next value without the wider
+adder. The youngest such lane releases the register.
+
+A trim takes one from ``referenced``, ``committed`` and ``retired`` and adds
+one to the bias. A snapshot stores ``referenced`` plus the bias, so a
+restore reads the stored value less the current bias. This gives the same
+value as taking one from every snapshot at each trim, and leaves snapshot
+storage written only at capture. The bias is zeroed when the entry is
+allocated.
+
+Snapshot capture stores the buffer's next state, less the shares of slots
+younger than the branch. A capture never meets a restore, a walk or a trim,
+so the stored value is the current biased value plus the older shares of
+the group. Valid bits of the snapshots are cleared when their entry is freed
+or becomes a zombie.
+
+The free-entry count is a flop, updated from the changes of the cycle
+rather than summed over the entries, to keep it off the worst path.
+
+Move elimination
+----------------
+
+R1 follows every operand through moves of its group that are candidates for
+elimination, so each operand points at its root, and keeps the set of slots
+it passed through. A candidate whose source reads a mapping with a
+saturation hint, or that the registered free-entry count cannot cover, is
+renamed as an ordinary µop from the start. R2 offers the rest to the
+buffer. If any is declined, nothing of the group is written and the
+declined set is registered. In the replay in the next cycle the declined
+moves take registers, ranks and pops are counted again from registers, and
+an operand whose chain passed through a declined slot selects the youngest
+such slot's new register.
+
+Gated snapshot clocks
+---------------------
+
+The map table's twelve snapshot banks and the buffer's snapshot counters
+are written only at capture. Each bank has its own clock gate
+(``rmr_clock_gate``), so a capture costs no select per bit. The wrapper holds
+a latch model for simulation, and synthesis places the library's integrated
+clock gate in its place and times its enable.
 
 Recovery
 --------
