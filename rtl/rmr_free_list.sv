@@ -1,179 +1,277 @@
-// Circular free list with a six-register window and head snapshots.
+// Circular free list in interleaved banks, with a six-register window and head snapshots.
 module rmr_free_list
   import rmr_pkg::*;
 #(
-  parameter rmr_cfg_t    Cfg       = RmrCfgDefault,
-  parameter int unsigned Entries   = 223,
-  parameter int unsigned FirstFree = 1,
-  parameter int unsigned InitCount = 223,
-  localparam int unsigned W             = Cfg.Width,
-  localparam int unsigned PregBits      = rmr_preg_bits(Cfg),
-  localparam int unsigned CountBits     = rmr_count_bits(Cfg),
-  localparam int unsigned SnapBits      = rmr_snap_bits(Cfg),
-  localparam int unsigned FreeCountBits = rmr_free_count_bits(Cfg)
+    parameter  rmr_cfg_t    Cfg           = RmrCfgDefault,
+    parameter  int unsigned Entries       = 223,
+    parameter  int unsigned FirstFree     = 1,
+    parameter  int unsigned InitCount     = 223,
+    localparam int unsigned W             = Cfg.Width,
+    localparam int unsigned PregBits      = rmr_preg_bits(Cfg),
+    localparam int unsigned CountBits     = rmr_count_bits(Cfg),
+    localparam int unsigned SnapBits      = rmr_snap_bits(Cfg),
+    localparam int unsigned FreeCountBits = rmr_free_count_bits(Cfg)
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  output logic [W-1:0][PregBits-1:0] window_o,
-  output logic [CountBits-1:0]       window_count_o,
-  input  logic [CountBits-1:0]       pop_count_i,
+    output logic [        W-1:0][PregBits-1:0] window_o,
+    output logic [CountBits-1:0]               window_count_o,
+    input  logic [CountBits-1:0]               pop_count_i,
 
-  input  logic                       snap_capture_i,
-  input  logic [SnapBits-1:0]        snap_id_i,
-  input  logic [CountBits-1:0]       snap_pops_i,
-  input  logic                       restore_i,
-  input  logic [SnapBits-1:0]        restore_id_i,
-  input  logic [CountBits-1:0]       return_count_i,
-  input  logic                       copy_i,
+    input logic                 snap_capture_i,
+    input logic [ SnapBits-1:0] snap_id_i,
+    input logic [CountBits-1:0] snap_pops_i,
+    input logic                 restore_i,
+    input logic [ SnapBits-1:0] restore_id_i,
+    input logic [CountBits-1:0] return_count_i,
+    input logic                 copy_i,
 
-  input  logic [W-1:0]               release_valid_i,
-  input  logic [W-1:0][PregBits-1:0] release_preg_i,
-  input  logic [CountBits-1:0]       commit_pops_i,
+    input logic [        W-1:0]               release_valid_i,
+    input logic [        W-1:0][PregBits-1:0] release_preg_i,
+    input logic [CountBits-1:0]               commit_pops_i,
 
-  output logic [FreeCountBits-1:0]   free_count_o
+    output logic [FreeCountBits-1:0] free_count_o
 );
 
-  localparam int unsigned IndexBits = rmr_bits(Entries);
-  localparam int unsigned Offsets = 2 * W;
+  // List position p lies in bank p mod W at row p / W. The list is rounded up
+  // to whole rows. At most Entries registers are ever on it, so the count and
+  // not the pointers tells when it is full.
+  localparam int unsigned Rows = (Entries + W - 1) / W;
+  localparam int unsigned Positions = Rows * W;
+  localparam int unsigned RowBits = rmr_bits(Rows);
+  localparam int unsigned BankBits = rmr_bits(W);
+  localparam int unsigned IndexBits = rmr_bits(Positions);
   localparam int unsigned WindowInit = (InitCount < W) ? InitCount : W;
 
-  typedef logic [IndexBits:0] span_t;  // distances up to 2 * Entries - 1
+  typedef logic [IndexBits:0] span_t;  // distances up to 2 * Positions - 1
+  typedef logic [BankBits:0] offset_t;  // up to 2 * W - 1
+  typedef logic [RowBits:0] row_sum_t;
+  typedef logic [W-1:0][RowBits-1:0] bank_rows_t;
 
   typedef struct packed {
-    logic                 wrap;
-    logic [IndexBits-1:0] index;
+    logic                wrap;
+    logic [RowBits-1:0]  row;
+    logic [BankBits-1:0] bank;
   } ptr_t;
 
   localparam ptr_t TailInit = '{
-      wrap: (InitCount == Entries),
-      index: IndexBits'(InitCount % Entries)
+      wrap: (InitCount == Positions),
+      row: RowBits'((InitCount / W) % Rows),
+      bank: BankBits'(InitCount % W)
+  };
+
+  localparam ptr_t ReadInit = '{
+      wrap: 1'b0,
+      row: RowBits'(WindowInit / W),
+      bank: BankBits'(WindowInit % W)
   };
 
   // POINTER ARITHMETIC
-  function automatic ptr_t ptr_add(ptr_t ptr, span_t amount);
-    span_t sum;
-    ptr_t  result;
-    sum = {1'b0, ptr.index} + amount;
+  // A step of at most W positions crosses at most one row.
+  function automatic ptr_t ptr_add(ptr_t ptr, offset_t amount);
+    offset_t  sum;
+    row_sum_t row;
+    ptr_t     result;
+    sum = offset_t'(ptr.bank) + amount;
+    row = row_sum_t'(ptr.row);
+    if (sum >= offset_t'(W)) begin
+      sum = sum - offset_t'(W);
+      row = row + row_sum_t'(1);
+    end
     result.wrap = ptr.wrap;
-    result.index = sum[IndexBits-1:0];
-    if (sum >= span_t'(Entries)) begin
-      result.wrap  = ~ptr.wrap;
-      result.index = IndexBits'(sum - span_t'(Entries));
+    result.row  = RowBits'(row);
+    result.bank = BankBits'(sum);
+    if (row >= row_sum_t'(Rows)) begin
+      result.wrap = ~ptr.wrap;
+      result.row  = RowBits'(row - row_sum_t'(Rows));
     end
     return result;
   endfunction
 
-  function automatic ptr_t ptr_sub(ptr_t ptr, span_t amount);
-    ptr_t result;
-    result.wrap  = ptr.wrap;
-    result.index = IndexBits'({1'b0, ptr.index} - amount);
-    if ({1'b0, ptr.index} < amount) begin
-      result.wrap  = ~ptr.wrap;
-      result.index = IndexBits'({1'b0, ptr.index} + span_t'(Entries) - amount);
-    end
-    return result;
+  function automatic span_t ptr_index(logic [RowBits-1:0] row, logic [BankBits-1:0] bank);
+    return span_t'(row) * span_t'(W) + span_t'(bank);
   endfunction
 
-  // A result above Entries means that the second pointer is behind the first.
+  // A result above Positions means that the second pointer is behind the first.
   function automatic span_t ptr_dist(ptr_t from, ptr_t to);
     if (from.wrap == to.wrap) begin
-      return {1'b0, to.index} - {1'b0, from.index};
+      return ptr_index(to.row, to.bank) - ptr_index(from.row, from.bank);
     end
-    return {1'b0, to.index} + span_t'(Entries) - {1'b0, from.index};
+    return ptr_index(to.row, to.bank) + span_t'(Positions) - ptr_index(from.row, from.bank);
+  endfunction
+
+  // Rows of the W positions from a pointer on: banks below its own take the
+  // next row.
+  function automatic bank_rows_t bank_rows(logic [RowBits-1:0] row, logic [BankBits-1:0] bank);
+    logic       [RowBits-1:0] next_row;
+    bank_rows_t               rows;
+    next_row = (row == RowBits'(Rows - 1)) ? '0 : row + RowBits'(1);
+    for (int unsigned b = 0; b < W; b++) begin
+      rows[b] = (BankBits'(b) < bank) ? next_row : row;
+    end
+    return rows;
+  endfunction
+
+  function automatic logic place_valid(logic [RowBits-1:0] row, logic [BankBits-1:0] bank);
+    return int'(row) < Rows && int'(bank) < W;
+  endfunction
+
+  function automatic int unsigned bank_after(int unsigned bank, int unsigned step);
+    return (bank + step < W) ? bank + step : bank + step - W;
+  endfunction
+
+  function automatic int unsigned bank_distance(int unsigned from, int unsigned to);
+    return (to >= from) ? to - from : to + W - from;
   endfunction
 
   // STATE
-  logic  [      Entries-1:0][ PregBits-1:0] list_q;
-  logic  [            W-1:0][ PregBits-1:0] window_q;
-  logic  [    CountBits-1:0]                window_count_q;
-  ptr_t                                     head_q;
-  ptr_t                                     tail_q;
-  ptr_t                                     committed_q;
-  ptr_t  [Cfg.Snapshots-1:0]                snap_head_q;
+  logic [Rows-1:0][W-1:0][PregBits-1:0] list_q;  // row, bank
+  logic [W-1:0][PregBits-1:0] window_q;
+  logic [CountBits-1:0] window_count_q;
+  bank_rows_t read_row_q;  // past the window
+  logic refill_q;  // window emptied by a jump
+  ptr_t head_q;
+  ptr_t tail_q;
+  ptr_t committed_q;
 
   // NETS
   // The free count comes from the pointers. A register of its own put the
   // walk's return count and the count update on one path that missed 400 MHz.
-  span_t                                    free_count;
-  ptr_t  [      Offsets-1:0]                head_offset;
-  logic  [            W-1:0][IndexBits-1:0] read_index;
-  logic  [            W-1:0][ PregBits-1:0] read_preg;
-  logic  [      Offsets-1:0][ PregBits-1:0] window_source;  // window, then reads
-  logic  [              W:0][CountBits-1:0] count_after_pops;
-  logic  [            W-1:0][ PregBits-1:0] window_next;
-  logic  [    CountBits-1:0]                window_count_next;
+  span_t free_count;
+  ptr_t [W:0] head_offset;
+  logic [W-1:0][PregBits-1:0] bank_read;
+  logic [W-1:0][PregBits-1:0] read_preg;  // list order
+  logic [2*W-1:0][PregBits-1:0] window_source;
+  logic [W:0][CountBits-1:0] count_after_pops;
+  logic [W-1:0][PregBits-1:0] window_next;
+  logic [CountBits-1:0] window_count_next;
+  bank_rows_t read_row;
+  bank_rows_t read_row_up;
+  offset_t [W-1:0] bank_offset;  // from the head
+  logic [W-1:0] bank_listed;  // position below the tail
+  logic [W:0][W-1:0] row_advance;
+  logic [W-1:0] row_advance_next;
+  bank_rows_t read_row_next;
 
-  logic                                     head_jump;
-  ptr_t                                     jump_head;
-  ptr_t                                     head_next;
+  logic head_jump;
+  logic [RowBits-1:0] row_before;
+  logic back_borrow;
+  ptr_t back_head;
+  ptr_t restore_head;
+  ptr_t jump_head;
+  ptr_t head_next;
+  ptr_t [Cfg.Snapshots-1:0] snap_head;
+  ptr_t snap_head_d;
+  logic [Cfg.Snapshots-1:0] snap_enable;
 
-  logic  [            W-1:0][CountBits-1:0] release_rank;
-  logic  [    CountBits-1:0]                release_total;
-  logic  [            W-1:0][ PregBits-1:0] release_packed;
-  ptr_t  [              W:0]                tail_offset;
-  ptr_t                                     tail_next;
-  logic  [      Entries-1:0]                slot_write;
-  logic  [      Entries-1:0][ PregBits-1:0] slot_data;
+  logic [W-1:0][CountBits-1:0] release_rank;
+  logic [CountBits-1:0] release_total;
+  logic [W-1:0][BankBits-1:0] release_bank;
+  logic [W-1:0] bank_write;
+  logic [W-1:0][PregBits-1:0] bank_data;
+  bank_rows_t write_row;
+  ptr_t [W:0] tail_offset;
+  ptr_t tail_next;
 
   // HEAD OFFSETS
-  // These serve the array reads, the popped head and the snapshot head, so
-  // the late pop count only selects among them.
-  for (genvar j = 0; j < Offsets; j++) begin : g_head_offset
-    assign head_offset[j] = ptr_add(head_q, span_t'(j));
+  // These serve the popped head and the snapshot head, so the late pop count
+  // only selects among them.
+  for (genvar j = 0; j <= W; j++) begin : g_head_offset
+    assign head_offset[j] = ptr_add(head_q, offset_t'(j));
   end
 
-  // ARRAY READS
-  // The reads continue the list past the window, so a short window fills as it
-  // is popped. Entries is rarely a power of two, so the read is an AND-OR mux
-  // that gives zero past the end instead of an undefined value.
+  assign free_count = ptr_dist(head_q, tail_q);
+
+  // BANK READS
+  // Each bank reads the one position it holds among the W past the window.
+  // The rows are registered, so no count or pointer arithmetic comes before
+  // the read. A jump empties the window, so the cycle after it reads from the
+  // new head instead, and nothing is popped in that cycle.
+  assign read_row   = refill_q ? bank_rows(head_q.row, head_q.bank) : read_row_q;
+
   always_comb begin
-    read_preg = '0;
-    for (int unsigned k = 0; k < W; k++) begin
-      read_index[k] = head_offset[k].index;
-      for (int unsigned c = 1; c <= W; c++) begin
-        if (window_count_q == CountBits'(c)) begin
-          read_index[k] = head_offset[c+k].index;
-        end
-      end
-      for (int unsigned e = 0; e < Entries; e++) begin
-        if (read_index[k] == IndexBits'(e)) begin
-          read_preg[k] = read_preg[k] | list_q[e];
+    bank_read = '0;
+    for (int unsigned b = 0; b < W; b++) begin
+      for (int unsigned r = 0; r < Rows; r++) begin
+        if (read_row[b] == RowBits'(r)) begin
+          bank_read[b] = bank_read[b] | list_q[r][b];
         end
       end
     end
   end
 
+  // Position head + k lies in bank (head + k) mod W.
   always_comb begin
-    window_source = '0;
-    window_source[W-1:0] = window_q;
-    for (int unsigned c = 0; c <= W; c++) begin
-      if (window_count_q == CountBits'(c)) begin
+    read_preg = '0;
+    for (int unsigned h = 0; h < W; h++) begin
+      if (head_q.bank == BankBits'(h)) begin
         for (int unsigned k = 0; k < W; k++) begin
-          window_source[c+k] = read_preg[k];
+          read_preg[k] = read_preg[k] | bank_read[bank_after(h, k)];
         end
       end
+    end
+  end
+
+  // Source j holds list position head + j.
+  always_comb begin
+    for (int unsigned j = 0; j < W; j++) begin
+      window_source[j]   = (window_count_q > CountBits'(j)) ? window_q[j] : read_preg[j];
+      window_source[j+W] = read_preg[j];
     end
   end
 
   // NEXT WINDOW
   // Only positions below the free count at the start of the cycle are valid,
   // so a register released at the end of cycle t is in the window from t + 2.
+  // A bank reads the next row once the next window ends past its position.
+  always_comb begin
+    for (int unsigned b = 0; b < W; b++) begin
+      read_row_up[b] = (read_row[b] == RowBits'(Rows - 1)) ? '0 : read_row[b] + RowBits'(1);
+      bank_offset[b] = '0;
+      for (int unsigned h = 0; h < W; h++) begin
+        if (head_q.bank == BankBits'(h)) begin
+          bank_offset[b] = bank_offset[b] | offset_t'(bank_distance(h, b));
+        end
+      end
+      if (window_count_q > CountBits'(bank_offset[b])) begin
+        bank_offset[b] = bank_offset[b] + offset_t'(W);
+      end
+    end
+  end
+
+  // The next window ends at min(p + W, free count) past the head, so the
+  // free count is compared once per bank and not per pop count.
+  for (genvar b = 0; b < W; b++) begin : g_bank_listed
+    assign bank_listed[b] = span_t'(bank_offset[b]) < free_count;
+  end
+
   for (genvar p = 0; p <= W; p++) begin : g_count_after_pops
     span_t left;
     assign left = free_count - span_t'(p);
     assign count_after_pops[p] = (left < span_t'(W)) ? CountBits'(left) : CountBits'(W);
+    // Every offset is below 2 * W.
+    if (p == W) begin : g_all
+      assign row_advance[p] = bank_listed;
+    end else begin : g_below
+      for (genvar b = 0; b < W; b++) begin : g_bank
+        assign row_advance[p][b] = bank_listed[b] && bank_offset[b] < offset_t'(p + W);
+      end
+    end
   end
 
+  // The pop count is late, so every select on it is a flat AND-OR.
   always_comb begin
-    window_next = window_source[W-1:0];
-    window_count_next = count_after_pops[0];
-    for (int unsigned p = 1; p <= W; p++) begin
+    window_next = '0;
+    window_count_next = '0;
+    row_advance_next = '0;
+    for (int unsigned p = 0; p <= W; p++) begin
       if (pop_count_i == CountBits'(p)) begin
         for (int unsigned k = 0; k < W; k++) begin
-          window_next[k] = window_source[k+p];
+          window_next[k] = window_next[k] | window_source[k+p];
         end
-        window_count_next = count_after_pops[p];
+        window_count_next = window_count_next | count_after_pops[p];
+        row_advance_next  = row_advance_next | row_advance[p];
       end
     end
     if (head_jump) begin
@@ -181,29 +279,58 @@ module rmr_free_list
     end
   end
 
+  always_comb begin
+    for (int unsigned b = 0; b < W; b++) begin
+      read_row_next[b] = row_advance_next[b] ? read_row_up[b] : read_row[b];
+    end
+  end
+
   // HEAD
-  assign head_jump = restore_i | copy_i | (return_count_i != '0);
+  assign head_jump   = restore_i | copy_i | (return_count_i != '0);
+
+  // The walk's return count comes late, so the head steps back by a table on
+  // the bank and a borrow from the row instead of an adder.
+  assign row_before  = (head_q.row == '0) ? RowBits'(Rows - 1) : head_q.row - RowBits'(1);
+
+  assign back_borrow = return_count_i > CountBits'(head_q.bank);
 
   always_comb begin
-    if (restore_i) begin
-      jump_head = '0;
-      for (int unsigned s = 0; s < Cfg.Snapshots; s++) begin
-        if (restore_id_i == SnapBits'(s)) begin
-          jump_head = snap_head_q[s];
+    back_head.bank = '0;
+    for (int unsigned h = 0; h < W; h++) begin
+      for (int unsigned j = 0; j <= W; j++) begin
+        if (head_q.bank == BankBits'(h) && return_count_i == CountBits'(j)) begin
+          back_head.bank = back_head.bank | BankBits'(bank_distance(j, h));
         end
       end
-    end else if (copy_i) begin
-      jump_head = committed_q;
-    end else begin
-      jump_head = ptr_sub(head_q, span_t'(return_count_i));
+    end
+    back_head.row  = back_borrow ? row_before : head_q.row;
+    back_head.wrap = (back_borrow && head_q.row == '0) ? ~head_q.wrap : head_q.wrap;
+  end
+
+  always_comb begin
+    restore_head = '0;
+    for (int unsigned s = 0; s < Cfg.Snapshots; s++) begin
+      if (restore_id_i == SnapBits'(s)) begin
+        restore_head = restore_head | snap_head[s];
+      end
     end
   end
 
   always_comb begin
-    head_next = head_offset[0];
-    for (int unsigned p = 1; p <= W; p++) begin
+    jump_head = back_head;
+    if (copy_i) begin
+      jump_head = committed_q;
+    end
+    if (restore_i) begin
+      jump_head = restore_head;
+    end
+  end
+
+  always_comb begin
+    head_next = '0;
+    for (int unsigned p = 0; p <= W; p++) begin
       if (pop_count_i == CountBits'(p)) begin
-        head_next = head_offset[p];
+        head_next = head_next | head_offset[p];
       end
     end
     if (head_jump) begin
@@ -211,7 +338,40 @@ module rmr_free_list
     end
   end
 
+  // SNAPSHOT HEADS
+  // Each snapshot is clocked only when it captures, so its flops need no
+  // select. Recovery never restores an id before capturing it.
+  always_comb begin
+    snap_head_d = '0;
+    for (int unsigned p = 0; p <= W; p++) begin
+      if (snap_pops_i == CountBits'(p)) begin
+        snap_head_d = snap_head_d | head_offset[p];
+      end
+    end
+  end
+
+  for (genvar s = 0; s < Cfg.Snapshots; s++) begin : g_snap
+    logic snap_clk;
+    ptr_t snap_head_q;
+
+    assign snap_enable[s] = snap_capture_i && (snap_id_i == SnapBits'(s));
+
+    rmr_clock_gate u_snap_gate (
+        .clk_i        (clk_i),
+        .enable_i     (snap_enable[s]),
+        .test_enable_i(1'b0),
+        .clk_o        (snap_clk)
+    );
+
+    always_ff @(posedge snap_clk) begin
+      snap_head_q <= snap_head_d;
+    end
+
+    assign snap_head[s] = snap_head_q;
+  end
+
   // RELEASES
+  // Valid lanes are packed in lane order from the tail, one to a bank.
   always_comb begin
     release_total = '0;
     for (int unsigned l = 0; l < W; l++) begin
@@ -221,52 +381,57 @@ module rmr_free_list
   end
 
   always_comb begin
-    release_packed = '0;
-    for (int unsigned j = 0; j < W; j++) begin
-      for (int unsigned l = 0; l < W; l++) begin
-        if (release_valid_i[l] && (release_rank[l] == CountBits'(j))) begin
-          release_packed[j] = release_packed[j] | release_preg_i[l];
+    for (int unsigned l = 0; l < W; l++) begin
+      release_bank[l] = '0;
+      for (int unsigned h = 0; h < W; h++) begin
+        for (int unsigned k = 0; k < W; k++) begin
+          if (tail_q.bank == BankBits'(h) && release_rank[l] == CountBits'(k)) begin
+            release_bank[l] = release_bank[l] | BankBits'(bank_after(h, k));
+          end
         end
       end
     end
   end
+
+  always_comb begin
+    bank_write = '0;
+    bank_data  = '0;
+    for (int unsigned b = 0; b < W; b++) begin
+      for (int unsigned l = 0; l < W; l++) begin
+        if (release_valid_i[l] && release_bank[l] == BankBits'(b)) begin
+          bank_write[b] = 1'b1;
+          bank_data[b]  = bank_data[b] | release_preg_i[l];
+        end
+      end
+    end
+  end
+
+  assign write_row = bank_rows(tail_q.row, tail_q.bank);
 
   for (genvar j = 0; j <= W; j++) begin : g_tail_offset
-    assign tail_offset[j] = ptr_add(tail_q, span_t'(j));
+    assign tail_offset[j] = ptr_add(tail_q, offset_t'(j));
   end
 
   always_comb begin
-    tail_next = tail_offset[0];
-    for (int unsigned j = 1; j <= W; j++) begin
+    tail_next = '0;
+    for (int unsigned j = 0; j <= W; j++) begin
       if (release_total == CountBits'(j)) begin
-        tail_next = tail_offset[j];
+        tail_next = tail_next | tail_offset[j];
       end
     end
   end
-
-  always_comb begin
-    slot_write = '0;
-    slot_data  = '0;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      for (int unsigned j = 0; j < W; j++) begin
-        if ((CountBits'(j) < release_total) && (tail_offset[j].index == IndexBits'(e))) begin
-          slot_write[e] = 1'b1;
-          slot_data[e]  = slot_data[e] | release_packed[j];
-        end
-      end
-    end
-  end
-
-  // FREE COUNT
-  assign free_count = ptr_dist(head_q, tail_q);
 
   // REGISTERS
-  for (genvar e = 0; e < Entries; e++) begin : g_slot
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        list_q[e] <= (e < InitCount) ? PregBits'(FirstFree + e) : '0;
-      end else if (slot_write[e]) begin
-        list_q[e] <= slot_data[e];
+  for (genvar r = 0; r < Rows; r++) begin : g_row
+    for (genvar b = 0; b < W; b++) begin : g_bank
+      localparam int unsigned Position = r * W + b;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          list_q[r][b] <= (Position < InitCount) ? PregBits'(FirstFree + Position) : '0;
+        end else if (bank_write[b] && write_row[b] == RowBits'(r)) begin
+          list_q[r][b] <= bank_data[b];
+        end
       end
     end
   end
@@ -284,23 +449,18 @@ module rmr_free_list
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_count_q <= CountBits'(WindowInit);
+      read_row_q     <= bank_rows(ReadInit.row, ReadInit.bank);
+      refill_q       <= 1'b0;
       head_q         <= '0;
       tail_q         <= TailInit;
       committed_q    <= '0;
     end else begin
       window_count_q <= window_count_next;
+      read_row_q     <= read_row_next;
+      refill_q       <= head_jump;
       head_q         <= head_next;
       tail_q         <= tail_next;
-      committed_q    <= ptr_add(committed_q, span_t'(commit_pops_i));
-    end
-  end
-
-  // Snapshot heads are data. Recovery never restores an id before capturing it.
-  for (genvar s = 0; s < Cfg.Snapshots; s++) begin : g_snap
-    always_ff @(posedge clk_i) begin
-      if (snap_capture_i && (snap_id_i == SnapBits'(s))) begin
-        snap_head_q[s] <= head_offset[snap_pops_i];
-      end
+      committed_q    <= ptr_add(committed_q, offset_t'(commit_pops_i));
     end
   end
 
@@ -310,17 +470,45 @@ module rmr_free_list
   assign free_count_o   = FreeCountBits'(free_count);
 
   // ASSERTIONS
-  if (Entries < Offsets || InitCount > Entries) begin : g_bad_size
-    $error("free list of %0d entries cannot hold %0d or serve %0d lanes", Entries, InitCount, W);
+  if (Positions < 2 * W || InitCount > Entries || Entries > Positions) begin : g_bad_size
+    $error(
+        "free list of %0d entries in %0d positions cannot hold %0d or serve %0d lanes",
+        Entries,
+        Positions,
+        InitCount,
+        W
+    );
   end
 
   span_t handed_out;  // committed head to head
   span_t occupied;  // committed head to tail
-  logic  jump_clash;
+  logic jump_clash;
+  logic [3:0] pointer_valid;  // head, tail, committed head, restored head
+  ptr_t window_end;
+  bank_rows_t window_end_rows;
+  logic [W-1:0] lane_taken;
+  logic lanes_spread;
 
   assign handed_out = ptr_dist(committed_q, head_q);
-  assign occupied   = ptr_dist(committed_q, tail_q);
+  assign occupied = ptr_dist(committed_q, tail_q);
   assign jump_clash = (restore_i && copy_i) || ((restore_i || copy_i) && return_count_i != '0);
+  assign pointer_valid[0] = place_valid(head_q.row, head_q.bank);
+  assign pointer_valid[1] = place_valid(tail_q.row, tail_q.bank);
+  assign pointer_valid[2] = place_valid(committed_q.row, committed_q.bank);
+  assign pointer_valid[3] = !restore_i || place_valid(restore_head.row, restore_head.bank);
+  assign window_end = ptr_add(head_q, offset_t'(window_count_q));
+  assign window_end_rows = bank_rows(window_end.row, window_end.bank);
+
+  always_comb begin
+    lane_taken = '0;
+    for (int unsigned l = 0; l < W; l++) begin
+      if (release_valid_i[l]) begin
+        lane_taken[release_bank[l]] = 1'b1;
+      end
+    end
+  end
+
+  assign lanes_spread = $countones(lane_taken) == $countones(release_valid_i);
 
   pop_within_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop_count_i <= window_count_q);
@@ -343,9 +531,7 @@ module rmr_free_list
   assert property (@(posedge clk_i) disable iff (!rst_ni) span_t'(return_count_i) <= handed_out);
 
   pointers_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_q.index < IndexBits'(Entries) && tail_q.index < IndexBits'(Entries)
-      && committed_q.index < IndexBits'(Entries));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &pointer_valid);
 
   no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) occupied <= span_t'(Entries));
@@ -357,10 +543,23 @@ module rmr_free_list
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       window_count_q <= CountBits'(W) && span_t'(window_count_q) <= free_count);
 
+  window_end_within_list :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ptr_dist(window_end, tail_q) <= occupied);
+
+  read_rows_follow_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_row == window_end_rows);
+
+  refill_from_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !refill_q || window_count_q == '0);
+
+  one_release_per_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lanes_spread);
+
   for (genvar k = 0; k < W; k++) begin : g_window_check
     window_matches_list :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        window_count_q <= CountBits'(k) || window_q[k] == list_q[head_offset[k].index]);
+        window_count_q <= CountBits'(k)
+        || window_q[k] == list_q[head_offset[k].row][head_offset[k].bank]);
   end
 
 endmodule

@@ -2,10 +2,10 @@ module rmr_free_list_tb;
   import rmr_pkg::*;
 
   localparam int unsigned Envs = 4;
-  localparam int unsigned Cycles = 20000;
+  localparam int unsigned Cycles = 60000;
   localparam int unsigned ResetHold = 3;
-  localparam int unsigned FirstReset = 6000;
-  localparam int unsigned SecondReset = 13000;
+  localparam int unsigned FirstReset = 18000;
+  localparam int unsigned SecondReset = 39000;
 
   // One list per instance of rmr_rat: integer and FP of the default build,
   // then integer and FP of the formal build.
@@ -102,6 +102,10 @@ module rmr_free_list_tb;
     localparam int unsigned CountBits = rmr_count_bits(Cfg);
     localparam int unsigned SnapBits = rmr_snap_bits(Cfg);
     localparam int unsigned FreeCountBits = rmr_free_count_bits(Cfg);
+    // The list is laid out in W banks by position, rounded up to whole rows.
+    // Only coverage uses this, to count the crossings of the end of the ring.
+    localparam int unsigned Ring = ((Entries + W - 1) / W) * W;
+    localparam int unsigned Patterns = 1 << W;
 
     // DUT
     logic [            W-1:0][PregBits-1:0] window;
@@ -148,6 +152,17 @@ module rmr_free_list_tb;
     // speculative entries of it have been handed out and the rest are free.
     typedef int unsigned preg_queue_t[$];
     typedef int unsigned histogram_t[W+1];
+    typedef int unsigned rotation_t[W][W+1];  // list position mod W, then count
+    typedef int unsigned bank_count_t[W];
+    typedef int unsigned pattern_count_t[Patterns];
+    typedef enum logic [1:0] {
+      JumpRestore,
+      JumpReturn,
+      JumpCopy,
+      JumpKinds
+    } jump_kind_e;
+    typedef int unsigned jump_rotation_t[JumpKinds][W];
+    typedef int unsigned jump_wrap_t[JumpKinds];
     typedef longint unsigned position_t[Snapshots];
     typedef bit flag_t[Snapshots];
     typedef enum int unsigned {
@@ -194,6 +209,15 @@ module rmr_free_list_tb;
     int unsigned resets;
     int unsigned first_cycle_pops;
     int unsigned short_cases;
+    rotation_t pop_rotation;
+    rotation_t release_rotation;
+    bank_count_t hole_rotation;
+    pattern_count_t patterns_seen;
+    jump_rotation_t jump_rotation;
+    jump_wrap_t jump_wraps;
+    int unsigned pop_wraps;
+    int unsigned release_wraps;
+    int unsigned commit_wraps;
 
     function automatic int unsigned draw(int unsigned bound);
       rng = rng ^ (rng << 13);
@@ -204,6 +228,14 @@ module rmr_free_list_tb;
 
     function automatic int unsigned min2(int unsigned a, int unsigned b);
       return (a < b) ? a : b;
+    endfunction
+
+    function automatic int unsigned bank_of(longint unsigned position);
+      return int'(position % longint'(W));
+    endfunction
+
+    function automatic longint unsigned lap_of(longint unsigned position);
+      return position / longint'(Ring);
     endfunction
 
     function automatic int unsigned free_now();
@@ -249,6 +281,25 @@ module rmr_free_list_tb;
       resets = 0;
       first_cycle_pops = 0;
       short_cases = 0;
+      pop_wraps = 0;
+      release_wraps = 0;
+      commit_wraps = 0;
+      for (int unsigned b = 0; b < W; b++) begin
+        hole_rotation[b] = 0;
+        for (int unsigned n = 0; n <= W; n++) begin
+          pop_rotation[b][n] = 0;
+          release_rotation[b][n] = 0;
+        end
+        for (int unsigned kind = 0; kind < JumpKinds; kind++) begin
+          jump_rotation[kind][b] = 0;
+        end
+      end
+      for (int unsigned kind = 0; kind < JumpKinds; kind++) begin
+        jump_wraps[kind] = 0;
+      end
+      for (int unsigned pattern = 0; pattern < Patterns; pattern++) begin
+        patterns_seen[pattern] = 0;
+      end
     endfunction
 
     function automatic void check();
@@ -367,8 +418,14 @@ module rmr_free_list_tb;
       int unsigned kind;
       bit jump;
       longint unsigned head_pos;
+      longint unsigned head_start;
+      longint unsigned tail_start;
+      jump_kind_e jump_kind;
 
       drive_idle();
+      head_start = committed_pos + longint'(speculative);
+      tail_start = committed_pos + longint'(list.size());
+      jump_kind = JumpKinds;
       free_start = free_now();
       pops = 0;
       spec_next = speculative;
@@ -436,12 +493,22 @@ module rmr_free_list_tb;
       if (restore) begin
         spec_next = int'(snap_pos[restore_id] - committed_pos);
         restores++;
+        jump_kind = JumpRestore;
       end else if (copy) begin
         spec_next = 0;
         copies++;
+        jump_kind = JumpCopy;
       end else if (return_count != '0) begin
         spec_next = speculative - int'(return_count);
         returns++;
+        jump_kind = JumpReturn;
+      end
+
+      // Bank of the new head, and a move back across the end of the ring
+      if (jump) begin
+        head_pos = committed_pos + longint'(spec_next);
+        jump_rotation[jump_kind][bank_of(head_pos)]++;
+        if (lap_of(head_pos) != lap_of(head_start)) jump_wraps[jump_kind]++;
       end
 
       // Pops and snapshot capture
@@ -456,6 +523,8 @@ module rmr_free_list_tb;
           captures++;
         end
         pops_seen[pops]++;
+        pop_rotation[bank_of(head_start)][pops]++;
+        if (lap_of(head_start + longint'(pops)) != lap_of(head_start)) pop_wraps++;
         if (window_expected < W && pops > 0) refill_pops++;
         if (after_reset && pops > 0) first_cycle_pops++;
       end
@@ -465,6 +534,7 @@ module rmr_free_list_tb;
         commits = min2(W, min2(speculative, spec_next));
         commits = (phase == 2 || phase == 4) ? commits : draw(commits + 1);
         commit_pops = CountBits'(commits);
+        if (lap_of(committed_pos + longint'(commits)) != lap_of(committed_pos)) commit_wraps++;
         if (commits > 0 && jump) commit_in_recovery++;
       end else begin
         commits = 0;
@@ -496,7 +566,13 @@ module rmr_free_list_tb;
         end
       end
       releases_seen[release_count]++;
-      if ((release_valid & (release_valid + W'(1))) != '0) release_holes++;
+      release_rotation[bank_of(tail_start)][release_count]++;
+      patterns_seen[release_valid]++;
+      if (lap_of(tail_start + longint'(release_count)) != lap_of(tail_start)) release_wraps++;
+      if ((release_valid & (release_valid + W'(1))) != '0) begin
+        release_holes++;
+        hole_rotation[bank_of(tail_start)]++;
+      end
       if (release_count > 0) begin
         if (restore) restore_with_release++;
         if (copy) copy_with_release++;
@@ -540,9 +616,12 @@ module rmr_free_list_tb;
 
     function automatic void report();
       $display(
-          "env %0d: %0d entries, %0d wraps since reset, captures %0d, restores %0d, returns %0d, copies %0d, empty %0d, full %0d, refill pops %0d, short-window cases %0d",
-          g, Entries, committed_pos / longint'(Entries), captures, restores, returns, copies,
+          "env %0d: %0d entries, %0d laps of %0d positions since reset, captures %0d, restores %0d, returns %0d, copies %0d, empty %0d, full %0d, refill pops %0d, short-window cases %0d",
+          g, Entries, lap_of(committed_pos), Ring, captures, restores, returns, copies,
           empty_cycles, full_cycles, refill_pops, short_cases);
+      $display("env %0d: crossings of the ring end by pops %0d, releases %0d, commits %0d, restores %0d, returns %0d, copies %0d",
+               g, pop_wraps, release_wraps, commit_wraps, jump_wraps[JumpRestore],
+               jump_wraps[JumpReturn], jump_wraps[JumpCopy]);
       for (int unsigned n = 0; n <= W; n++) begin
         if (pops_seen[n] == 0) $fatal(1, "env %0d: never popped %0d", g, n);
         if (releases_seen[n] == 0) $fatal(1, "env %0d: never released %0d", g, n);
@@ -558,7 +637,35 @@ module rmr_free_list_tb;
       if (refill_pops == 0) $fatal(1, "env %0d: never popped from a short window", g);
       if (short_cases == 0) $fatal(1, "env %0d: the short-window case never completed", g);
       if (empty_cycles == 0 || full_cycles == 0) $fatal(1, "env %0d: never empty or never full", g);
-      if (committed_pos < 2 * Entries) $fatal(1, "env %0d: the list did not wrap twice", g);
+      if (committed_pos < 2 * Ring) $fatal(1, "env %0d: the list did not wrap twice", g);
+      if (pop_wraps == 0 || release_wraps == 0 || commit_wraps == 0) begin
+        $fatal(1, "env %0d: pops %0d, releases %0d and commits %0d across the end of the ring", g,
+               pop_wraps, release_wraps, commit_wraps);
+      end
+      for (int unsigned kind = 0; kind < JumpKinds; kind++) begin
+        if (jump_wraps[kind] == 0) begin
+          $fatal(1, "env %0d: no %s moved the head back across the end of the ring", g,
+                 jump_kind_e'(kind) == JumpRestore ? "restore" :
+                 jump_kind_e'(kind) == JumpReturn ? "walk return" : "exception copy");
+        end
+      end
+      for (int unsigned b = 0; b < W; b++) begin
+        for (int unsigned n = 1; n <= W; n++) begin
+          if (pop_rotation[b][n] == 0) $fatal(1, "env %0d: never popped %0d at head bank %0d", g, n, b);
+          if (release_rotation[b][n] == 0) begin
+            $fatal(1, "env %0d: never released %0d at tail bank %0d", g, n, b);
+          end
+        end
+        if (hole_rotation[b] == 0) $fatal(1, "env %0d: no release with holes at tail bank %0d", g, b);
+        for (int unsigned kind = 0; kind < JumpKinds; kind++) begin
+          if (jump_rotation[kind][b] == 0) begin
+            $fatal(1, "env %0d: no recovery of kind %0d left the head in bank %0d", g, kind, b);
+          end
+        end
+      end
+      for (int unsigned pattern = 0; pattern < Patterns; pattern++) begin
+        if (patterns_seen[pattern] == 0) $fatal(1, "env %0d: release lanes %b never seen", g, W'(pattern));
+      end
       if (resets < 3 || first_cycle_pops < 3) begin
         $fatal(1, "env %0d: %0d resets, %0d pops just after one", g, resets, first_cycle_pops);
       end
