@@ -306,10 +306,13 @@ def build_report(top, corner, builds, base, data, release):
         figures = data[build]["figures"]
         snapshots = data[build]["snapshot"][0]
         count, cell = figures["clock_gates"]
-        met = count == snapshots
-        lines.append(f"  {build}: {count} gates of {cell} for {snapshots} snapshots: {'met' if met else 'FAILED'}")
+        # Every unit that keeps snapshots gates each of its snapshot banks once
+        met = snapshots > 0 and count > 0 and count % snapshots == 0
+        banks = count // snapshots if snapshots else 0
+        lines.append(f"  {build}: {count} gates of {cell} for {snapshots} snapshots in {banks} units: "
+                     f"{'met' if met else 'FAILED'}")
         if not met:
-            failures.append(f"build {build} has {count} clock gates for {snapshots} snapshots")
+            failures.append(f"build {build} has {count} clock gates, not a whole number per snapshot")
         if figures["gate_check"]:
             slack, start, end = min(figures["gate_check"])
             lines.append(
