@@ -226,6 +226,7 @@ module rmr_rat
   logic        [      RowBits-1:0]                c1_row;
   log_entry_t  [            W-1:0]                c1_entry;
   logic        [      RowBits-1:0]                walk_row;
+  logic        [      RowBits-1:0]                walk_row_next;
   log_entry_t  [            W-1:0]                walk_entry;
   logic        [  Cfg.RobRows-1:0][CountBits-1:0] row_len;
   logic                                           cut;
@@ -257,6 +258,7 @@ module rmr_rat
   logic        [            W-1:0]                share_new;
   logic        [            W-1:0]                share_decline;
   logic        [            W-1:0]                share_saturated;
+  logic        [            W-1:0]                share_limit;
   logic                                           share_apply;
   logic        [ShareCountBits-1:0]               share_free_entries;
   logic                                           trim;
@@ -317,6 +319,7 @@ module rmr_rat
       .share_new_o        (share_new),
       .share_decline_i    (share_decline),
       .share_saturated_i  (share_saturated),
+      .share_limit_i      (share_limit),
       .share_apply_o      (share_apply),
       .share_free_entries_i(share_free_entries),
       .trim_i             (trim),
@@ -445,6 +448,7 @@ module rmr_rat
       .c1_row_i      (c1_row),
       .c1_entry_o    (c1_entry),
       .walk_row_i    (walk_row),
+      .walk_row_next_i(walk_row_next),
       .walk_entry_o  (walk_entry),
       .row_len_o     (row_len),
       .row_share_o   (row_share),
@@ -516,6 +520,7 @@ module rmr_rat
       .snap_row_i     (tail_row),
       .snap_slot_i    (snap_capture_slot),
       .walk_row_o     (walk_row),
+      .walk_row_next_o(walk_row_next),
       .walk_entry_i   (walk_entry),
       .row_len_i      (row_len),
       .row_share_i    (row_share),
@@ -553,6 +558,7 @@ module rmr_rat
         .share_new_i      (share_new),
         .share_decline_o  (share_decline),
         .share_saturated_o(share_saturated),
+        .share_limit_o    (share_limit),
         .share_apply_i    (share_apply),
         .unshare_valid_i  (unshare_valid),
         .unshare_fp_i     (unshare_fp),
@@ -587,6 +593,7 @@ module rmr_rat
                             share_retire_fp, share_retire_preg, zombie_taken};
     assign share_decline        = '0;
     assign share_saturated      = '0;
+    assign share_limit          = '0;
     assign share_commit_release = '1;
     assign zombie_valid         = 1'b0;
     assign zombie_fp            = 1'b0;

@@ -38,6 +38,7 @@ module rmr_recovery
   input  logic [SlotBits-1:0]        snap_slot_i,
 
   output logic [RowBits-1:0]         walk_row_o,
+  output logic [RowBits-1:0]         walk_row_next_o,  // read a cycle ahead by the log
   input  log_entry_t [W-1:0]         walk_entry_i,
   input  logic [Cfg.RobRows-1:0][CountBits-1:0] row_len_i,
   input  logic [Cfg.RobRows-1:0]     row_share_i,
@@ -278,7 +279,8 @@ module rmr_recovery
     walk_done     = walk_at_point | ((walk_row_prev == point_q.row) & (point_len <= point_q.keep));
   end
 
-  assign walk_row_o   = walk_row_q;
+  assign walk_row_o      = walk_row_q;
+  assign walk_row_next_o = walk_row_d;
   assign walk_cycle_o = state_q == RecWalk;
 
   always_comb begin

@@ -28,6 +28,7 @@ module rmr_rename_log
   output log_entry_t [W-1:0]      c1_entry_o,
 
   input  logic [RowBits-1:0]      walk_row_i,
+  input  logic [RowBits-1:0]      walk_row_next_i,
   output log_entry_t [W-1:0]      walk_entry_o,
   output logic [Cfg.RobRows-1:0][CountBits-1:0] row_len_o,
   output logic [Cfg.RobRows-1:0]  row_share_o,
@@ -193,21 +194,48 @@ module rmr_rename_log
   // The reads are AND-OR selects, so an index past the last row reads zero instead of an
   // undefined value when the row count is no power of two.
   always_comb begin
-    commit_len   = '0;
-    c1_entry_o   = '0;
-    walk_entry_o = '0;
+    commit_len = '0;
+    c1_entry_o = '0;
     for (int row = 0; row < Rows; row++) begin
       commit_len |= len_q[row] & {CountBits{commit_row_q == RowBits'(row)}};
       c1_entry_o |= entry_q[row] & {$bits(entry_q[row]) {c1_row_i == RowBits'(row)}};
-      walk_entry_o |= entry_q[row] & {$bits(entry_q[row]) {walk_row_i == RowBits'(row)}};
     end
     for (int i = 0; i < W; i++) begin
-      c1_entry_o[i]   &= Kept;
-      walk_entry_o[i] &= Kept;
+      c1_entry_o[i] &= Kept;
     end
   end
 
+  // The walk's row is read a cycle ahead into a register, to keep the row select off the paths
+  // of the undo and of the buffer's decrements. No row is written in the cycle before a walk
+  // reads it, because the pipeline is empty from the restore on.
+  log_entry_t [W-1:0] walk_entry_q;  // data, not reset
+  log_entry_t [W-1:0] walk_entry_d;
+
+  always_comb begin
+    walk_entry_d = '0;
+    for (int row = 0; row < Rows; row++) begin
+      walk_entry_d |= entry_q[row] & {$bits(entry_q[row]) {walk_row_next_i == RowBits'(row)}};
+    end
+    for (int i = 0; i < W; i++) begin
+      walk_entry_d[i] &= Kept;
+    end
+  end
+
+  logic [RowBits-1:0] walk_row_read_q;  // the row held in walk_entry_q
+
+  always_ff @(posedge clk_i) begin
+    walk_entry_q    <= walk_entry_d;
+    walk_row_read_q <= walk_row_next_i;
+  end
+
+  assign walk_entry_o = walk_entry_q;
+
   // ASSERTIONS
+  a_walk_row_read_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(rst_ni) |-> walk_row_i == walk_row_read_q)
+  else $error("walk row %0d was not read a cycle ahead", walk_row_i);
+
   logic [RowBits:0] tail_sum;  // commit row plus rows in flight, before the wrap
 
   assign tail_sum = {1'b0, commit_row_q} + (RowBits + 1)'(in_flight_q);

@@ -50,6 +50,7 @@ module rmr_rename_pipe
     output logic [             W-1:0]               share_new_o,
     input  logic [             W-1:0]               share_decline_i,
     input  logic [             W-1:0]               share_saturated_i,
+    input  logic [             W-1:0]               share_limit_i,
     output logic                                    share_apply_o,
     input  logic [ShareCountBits-1:0]               share_free_entries_i,
     input  logic                                    trim_i,
@@ -364,7 +365,7 @@ module rmr_rename_pipe
   // HINTS
   always_comb begin
     for (int i = 0; i < W; i++) begin
-      hint_set_valid_o[i] = declined[i] & share_saturated_i[i] & r2_move_q.slot[i].root_map;
+      hint_set_valid_o[i] = declined[i] & share_limit_i[i] & r2_move_q.slot[i].root_map;
       hint_set_fp_o[i]    = Cfg.MovElim & r2_q.slot[i].rd_fp;
       hint_set_arch_o[i]  = r2_move_q.slot[i].root_arch;
     end

@@ -19,6 +19,7 @@ module rmr_share_buffer
     input  logic [W-1:0]               share_new_i,        // allocated by the same group, no match
     output logic [W-1:0]               share_decline_o,
     output logic [W-1:0]               share_saturated_o,  // decline cause: counter, else no entry
+    output logic [W-1:0]               share_limit_o,      // its entry is at the limit
     input  logic                       share_apply_i,      // the group completes with no decline
 
     // WALK DECREMENTS
@@ -206,6 +207,14 @@ module rmr_share_buffer
   assign share_decline_o   = share_valid_i & (full | saturated);
   assign share_saturated_o = share_valid_i & ~full & saturated;
 
+  // A hint is only worth setting on an entry already at the limit. One that reaches it in the
+  // replay is caught by the next group, and a replay that a recovery discards leaves no hint.
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      share_limit_o[i] = matched[i] && headroom[i] == '0;
+    end
+  end
+
   // ALLOCATION
   // An entry free at the start of the cycle takes the new register whose allocation rank equals
   // its own rank among the free entries.
@@ -298,25 +307,24 @@ module rmr_share_buffer
   end
 
   // TRIM
-  logic [Entries-1:0] named;
-  logic [Entries-1:0] trim_candidate;
+  // Every entry that qualifies is trimmed in the same cycle, and the trim merges with that
+  // cycle's shares, commits and retires. The bias keeps a capture in the same cycle exact. With
+  // bypass, a sharer may come after the overwrite it shares past, so only a retired sharer's
+  // reference may be taken; a move always reads a mapping that its overwriter has not yet
+  // killed, so a committed overwrite is enough without bypass.
   logic [Entries-1:0] trim_select;
   logic               trim_allowed;
 
+  assign trim_allowed = !restore_i && !recovering_i;
+
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      named[e] = retire_hit[e];
-      for (int i = 0; i < W; i++) begin
-        named[e] |= port_hit[i][e] && (share_valid_i[i] || unshare_valid_i[i]);
-        named[e] |= commit_hit[i][e];
-      end
-      trim_candidate[e] = valid_q[e] && committed_q[e] != '0 && retired_q[e] != '0 && !named[e];
+      trim_select[e] = trim_allowed && valid_q[e] && committed_q[e] != '0
+          && (!Cfg.MemByp || retired_q[e] != '0);
     end
   end
 
-  assign trim_allowed = !snap_capture_i && !restore_i && !recovering_i;
-  assign trim_select  = lowest(trim_candidate) & {Entries{trim_allowed}};
-  assign trim_o       = |trim_select;
+  assign trim_o = |trim_select;
 
   // RESTORE SELECT
   // Decoded so that an id past the last snapshot reads as holding no entry.
@@ -360,8 +368,7 @@ module rmr_share_buffer
 
   // NEXT ENTRY STATE
   // Every source of the cycle is merged into one next value. A restore replaces referenced, and
-  // the match ports add shares or take walk decrements. A trim meets none of these on its entry,
-  // so it takes one from the stored counters directly, off the path of the ports.
+  // the match ports add shares or take walk decrements. A trim never meets a restore or a walk.
   logic     [Entries-1:0] lowered;
   counter_t [Entries-1:0] port_count;
 
@@ -389,10 +396,13 @@ module rmr_share_buffer
       // register is released once.
       base = restore_i ? restored[e] : referenced_q[e];
       released = commit_free[e];
+      // A trimmed entry has committed of one or more, so a commit on it frees it, and shares
+      // keep it.
       if (trim_select[e]) begin
-        reference = referenced_q[e] - counter_t'(1);
-        commits   = wide_counter_t'(committed_q[e]) - wide_counter_t'(1);
-        emptied   = referenced_q[e] == counter_t'(1);
+        reference = referenced_q[e] - counter_t'(1) + port_count[e];
+        commits   = wide_counter_t'(committed_q[e]) + wide_counter_t'(commit_count[e])
+            - wide_counter_t'(1);
+        emptied   = referenced_q[e] == counter_t'(1) && port_count[e] == '0;
         orphaned  = 1'b0;
       end else begin
         reference = walking ? base - port_count[e] : base + port_count[e];
@@ -422,7 +432,9 @@ module rmr_share_buffer
       end else begin
         referenced_d[e] = reference;
         committed_d[e]  = commits[CounterBits-1:0];
-        retired_d[e]    = retired_q[e] + counter_t'(retire_hit[e]) - counter_t'(trim_select[e]);
+        // Only the bypass needs the retired count, so it stays zero without it.
+        retired_d[e]    = Cfg.MemByp ? retired_q[e] + counter_t'(retire_hit[e])
+            - counter_t'(trim_select[e]) : '0;
         bias_d[e]       = bias_q[e] + counter_t'(trim_select[e]);
       end
     end
@@ -517,7 +529,7 @@ module rmr_share_buffer
   logic [       Entries-1:0] restore_frees;
   logic [       Entries-1:0] commit_named;
   logic [       Entries-1:0] commit_clear;
-  logic                      trim_frees;
+  logic [       Entries-1:0] trim_frees;
   logic                      zombie_frees;
   logic [ShareCountBits-1:0] free_entries_d;
 
@@ -545,9 +557,14 @@ module rmr_share_buffer
       walk_frees[i] = unshare_valid_i[i] && last_request[i] && clear
           && 32'(request_rank[i]) == 32'(referenced);
     end
-    trim_frees = 1'b0;
     for (int e = 0; e < Entries; e++) begin
-      trim_frees |= trim_select[e] && referenced_q[e] == counter_t'(1);
+      logic shared;
+      shared = 1'b0;
+      for (int i = 0; i < W; i++) begin
+        shared |= port_hit[i][e] && port_active[i];
+      end
+      trim_frees[e] = trim_select[e] && referenced_q[e] == counter_t'(1) && !shared
+          && !commit_named[e];
     end
     zombie_frees = zombie_taken_i && zombie_valid_o;
   end
@@ -559,9 +576,9 @@ module rmr_share_buffer
 
   always_comb begin
     early_count = ShareCountBits'(
-        32'(free_entries_q) + 32'($countones(restore_frees)) + 32'(trim_frees) + 32'(zombie_frees) -
+        32'(free_entries_q) + 32'($countones(restore_frees)) + 32'(zombie_frees) -
             (share_apply_i ? 32'($countones(new_register)) : 32'd0));
-    late_gain = ShareCountBits'($countones({commit_frees, walk_frees}));
+    late_gain = ShareCountBits'($countones({commit_frees, walk_frees, trim_frees}));
     late_loss = ShareCountBits'($countones(restore_kept));
     free_entries_d = early_count + late_gain - late_loss;
   end

@@ -97,6 +97,7 @@ module rmr_recovery_env
   logic         [   CountBits-1:0]                cut_len;
   logic                                           walk_cycle;
   logic         [           W-1:0]                unshare_valid;
+  logic         [     RowBits-1:0]                walk_row_next_unused;
   logic         [           W-1:0]                unshare_fp;
   logic         [           W-1:0][ PregBits-1:0] unshare_preg;
 
@@ -143,6 +144,7 @@ module rmr_recovery_env
       .undo_preg_o    (undo_preg),
       .int_return_o   (int_return),
       .fp_return_o    (fp_return),
+      .walk_row_next_o(walk_row_next_unused),
       .unshare_valid_o(unshare_valid),
       .unshare_fp_o   (unshare_fp),
       .unshare_preg_o (unshare_preg),

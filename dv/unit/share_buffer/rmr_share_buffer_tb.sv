@@ -86,6 +86,7 @@ module rmr_share_buffer_tb;
     logic [             W-1:0]               share_new;
     logic [             W-1:0]               share_decline;
     logic [             W-1:0]               share_saturated;
+    logic [             W-1:0]               share_limit;
     logic                                    share_apply;
     logic [             W-1:0]               unshare_valid;
     logic [             W-1:0]               unshare_fp;
@@ -122,6 +123,7 @@ module rmr_share_buffer_tb;
         .share_new_i      (share_new),
         .share_decline_o  (share_decline),
         .share_saturated_o(share_saturated),
+        .share_limit_o    (share_limit),
         .share_apply_i    (share_apply),
         .unshare_valid_i  (unshare_valid),
         .unshare_fp_i     (unshare_fp),
@@ -199,7 +201,8 @@ module rmr_share_buffer_tb;
     bit x_saturated[W];
     bit x_release[W];
     bit x_trim;
-    int x_trim_entry;
+    bit x_trimmed[Entries];
+    bit x_limit[W];
     bit x_hint_clear;
     int x_zombie_entry;
 
@@ -315,8 +318,6 @@ module rmr_share_buffer_tb;
       bit commit_freed[Entries];
       bit named[Entries];
       bit trim_allowed;
-      int trim_entry;
-      int first_trim_candidate;
 
       for (int e = 0; e < Entries; e++) begin
         n_valid[e] = m_valid[e];
@@ -343,6 +344,7 @@ module rmr_share_buffer_tb;
       for (int i = 0; i < W; i++) begin
         x_decline[i] = 1'b0;
         x_saturated[i] = 1'b0;
+        x_limit[i] = 1'b0;
         order[i] = 0;
         if (share_valid[i]) begin
           int tag;
@@ -364,6 +366,7 @@ module rmr_share_buffer_tb;
           full  = 1'b0;
           if (entry >= 0) begin
             saturated = m_ref[entry] + rank > Limit;
+            x_limit[i] = m_ref[entry] == Limit;
             named[entry] = 1'b1;
             if (share_apply) share_count[entry]++;
             if (share_apply && i > int'(snap_slot)) young_count[entry]++;
@@ -428,25 +431,20 @@ module rmr_share_buffer_tb;
         int entry;
         entry = find_live(tag_of(retire_fp, retire_preg));
         if (entry >= 0) begin
-          n_ret[entry] = m_ret[entry] + 1;
+          if (Zombies) n_ret[entry] = m_ret[entry] + 1;  // counted with bypass only
           named[entry] = 1'b1;
         end
       end
 
-      // Trim
-      trim_allowed = !snap_capture && !restore && !recovering;
-      trim_entry = -1;
-      first_trim_candidate = -1;
+      // Trim: every qualifying entry, merged with the ports of the cycle
+      trim_allowed = !restore && !recovering;
+      x_trim = 1'b0;
+      f_trim_skipped = 1'b0;
       for (int e = 0; e < Entries; e++) begin
-        if (m_valid[e] && m_com[e] >= 1 && m_ret[e] >= 1) begin
-          if (first_trim_candidate < 0) first_trim_candidate = e;
-          if (!named[e] && trim_entry < 0) trim_entry = e;
-        end
+        x_trimmed[e] = trim_allowed && m_valid[e] && m_com[e] >= 1 && (!Zombies || m_ret[e] >= 1);
+        x_trim |= x_trimmed[e];
+        if (x_trimmed[e] && named[e]) f_trim_skipped = 1'b1;
       end
-      if (!trim_allowed) trim_entry = -1;
-      x_trim = trim_entry >= 0;
-      x_trim_entry = trim_entry;
-      f_trim_skipped = trim_allowed && first_trim_candidate >= 0 && first_trim_candidate != trim_entry;
 
       // Counters and the restore and walk rule
       x_hint_clear = 1'b0;
@@ -455,14 +453,14 @@ module rmr_share_buffer_tb;
           int r;
           int c;
           bit trimmed;
-          trimmed = (e == trim_entry);
+          trimmed = x_trimmed[e];
           r = m_ref[e];
           if (restore) begin
             r = m_snap_valid[restore_id][e] ? wrap(m_snap_stored[restore_id][e] - m_bias[e]) : 0;
           end
           r = r - walk_count[e] + share_count[e] - int'(trimmed);
           c = m_com[e] + commit_count[e] - int'(trimmed);
-          if (trimmed) n_ret[e] = n_ret[e] - 1;
+          if (trimmed && Zombies) n_ret[e] = n_ret[e] - 1;
           n_bias[e] = wrap(m_bias[e] + int'(trimmed));
           if (m_ref[e] == Limit && r != Limit && (restore || walk_count[e] > 0 || trimmed)) begin
             x_hint_clear = 1'b1;
@@ -654,6 +652,9 @@ module rmr_share_buffer_tb;
                x_decline[i],
                x_saturated[i]
                ));
+        end
+        if (share_valid[i] && share_limit[i] !== x_limit[i]) begin
+          fail($sformatf("share port %0d limit %b, expected %b", i, share_limit[i], x_limit[i]));
         end
         if (commit_release[i] !== (commit_valid[i] && x_release[i])) begin
           fail($sformatf(
@@ -1065,7 +1066,7 @@ module rmr_share_buffer_tb;
             restore_wrapped++;
           end
         end
-        if (e == x_trim_entry) begin
+        if (x_trimmed[e]) begin
           trims++;
           if (!n_valid[e]) trim_frees++;
           if (m_bias[e] == Limit) bias_wraps++;
@@ -1106,7 +1107,9 @@ module rmr_share_buffer_tb;
       require(grouped_increments, "a group of shares on a matched entry");
       require(declines_saturated, "a decline for saturation");
       require(declines_full, "a decline for a full buffer");
-      require(commit_past_limit, "a commit carrying committed past the limit");
+      // Without bypass every entry with a commit is trimmed at once, so only the directed
+      // sequence of the first environment carries committed past the limit.
+      if (Directed) require(commit_past_limit, "a commit carrying committed past the limit");
       require(commit_with_share, "commit and share on one entry in one cycle");
       require(capture_with_commit_free, "a capture in the cycle commit frees an entry");
       require(capture_with_drop, "a capture in a cycle that drops an entry");
@@ -1116,7 +1119,7 @@ module rmr_share_buffer_tb;
       require(walk_frees, "a walk that frees an entry");
       require(trims, "trims");
       require(trim_frees, "a trim that frees an entry");
-      require(trim_skips, "a trim candidate skipped because a port names it");
+      require(trim_skips, "a trim of an entry that a port names in the same cycle");
       require(bias_wraps, "a bias wrapping past the limit");
       require(hint_clears, "hint_clear_o");
       require(full_cycles, "a full buffer");
