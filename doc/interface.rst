@@ -687,13 +687,16 @@ Rules of the buffer
   cycle. A µop with no entry for its old register releases it. The oldest
   committed µop of a commit that made a share adds one to its entry's
   ``retired``.
-- **Trim.** In a cycle with no snapshot capture and no recovery, the lowest
-  entry with ``committed`` and ``retired`` both at least one, and named by no
-  share, walk, commit or retire request of that cycle, loses one from each of
-  its three counters and from ``referenced`` in every snapshot that holds it.
-  An entry trimmed to ``referenced`` zero is freed. Trim keeps every
-  difference the other rules read, and lets a register that is moved again
-  and again stay below the limit.
+- **Trim.** In every cycle with no recovery, each entry with ``committed``
+  at least one (and, in builds with memory bypass, ``retired`` at least one)
+  loses one from each of its three counters and from ``referenced`` in every
+  snapshot that holds it, together with that cycle's shares, commits and
+  retires. An entry trimmed to ``referenced`` zero is freed. Trim keeps
+  every difference the other rules read, and lets a register that is moved
+  again and again stay below the limit. Without bypass the ``retired``
+  condition is not needed, because a move always reads a mapping whose
+  overwriter is younger than the move, so every committed overwrite follows
+  the commit of a sharer.
 - **Recovery.** A restore gives every entry the ``referenced`` of the
   snapshot (an entry the snapshot does not hold gets zero). The walk takes
   one from ``referenced`` for each squashed share it undoes. An entry left
@@ -714,8 +717,10 @@ A group whose offered shares are all accepted completes with them. If any
 share is declined, the group makes no change in that cycle and completes
 in the next cycle at the earliest, with each declined move renamed as an
 ordinary µop. Registers for the group are then assigned in slot order from
-the same list position, and every accepted share keeps the source register
-of its first offer. A decline therefore costs one cycle. A replay is never
+the same list position. Every accepted share keeps its source, which is the
+same register as in the first offer unless that register was allocated in
+the group, in which case it is that µop's register in the replay. A decline
+therefore costs one cycle. A replay is never
 declined, because between the two cycles entries can only be freed and
 counters only lowered.
 
@@ -726,14 +731,18 @@ the group moves from R1 to R2.
 - Its source was read from the map (not written by an older µop of its
   group or of the group then completing R2), and that mapping carries a
   saturation hint. A hint is set on the source mapping of a move declined
-  for the counter limit, and cleared when the mapping is rewritten by a
-  rename, a restore, a walk or an exception. Every hint is also cleared in a
-  cycle in which a trim, restore or walk lowers a ``referenced`` that was at
-  the limit.
+  because its source's entry was already at the limit, and cleared when the
+  mapping is rewritten by a rename, a restore, a walk or an exception. Every
+  hint is also cleared in a cycle in which a trim, restore or walk lowers a
+  ``referenced`` that was at the limit.
 - It is the k-th move of its group, in slot order, not pre-declined by a
   hint, and Q + k exceeds F. F is the number of free entries at the start of
   the cycle and Q the number of shares offered in that cycle by the group
-  completing R2.
+  completing R2. Moves whose source is p0 are counted in k but never
+  pre-declined.
+
+A pre-declined move is an ordinary µop, so a younger move that reads its
+destination shares the register the pre-declined move takes.
 
 The pre-decline and the trim depend on the cycle in which commits, stalls
 and recoveries fall, so the outcome of each move is given by ``move_elim``.
