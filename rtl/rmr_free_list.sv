@@ -17,7 +17,8 @@ module rmr_free_list
 
     output logic [        W-1:0][PregBits-1:0] window_o,
     output logic [CountBits-1:0]               window_count_o,
-    input  logic [CountBits-1:0]               pop_count_i,
+    input  logic [CountBits-1:0]               pop_count_i,  // registers the group would take
+    input  logic                               pop_i,        // late: the group takes them
 
     input logic                 snap_capture_i,
     input logic [ SnapBits-1:0] snap_id_i,
@@ -260,20 +261,33 @@ module rmr_free_list
     end
   end
 
-  // The pop count is late, so every select on it is a flat AND-OR.
+  // The pop count is known early and the pop itself late, so both next values are formed and
+  // the pop selects between them last.
+  logic [W-1:0][PregBits-1:0] window_popped;
+  logic [CountBits-1:0]       window_count_popped;
+  logic [W-1:0]               row_advance_popped;
+
   always_comb begin
-    window_next = '0;
-    window_count_next = '0;
-    row_advance_next = '0;
+    window_popped       = '0;
+    window_count_popped = '0;
+    row_advance_popped  = '0;
     for (int unsigned p = 0; p <= W; p++) begin
       if (pop_count_i == CountBits'(p)) begin
         for (int unsigned k = 0; k < W; k++) begin
-          window_next[k] = window_next[k] | window_source[k+p];
+          window_popped[k] = window_popped[k] | window_source[k+p];
         end
-        window_count_next = window_count_next | count_after_pops[p];
-        row_advance_next  = row_advance_next | row_advance[p];
+        window_count_popped = window_count_popped | count_after_pops[p];
+        row_advance_popped  = row_advance_popped | row_advance[p];
       end
     end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < W; k++) begin
+      window_next[k] = pop_i ? window_popped[k] : window_source[k];
+    end
+    window_count_next = pop_i ? window_count_popped : count_after_pops[0];
+    row_advance_next  = pop_i ? row_advance_popped : row_advance[0];
     if (head_jump) begin
       window_count_next = '0;
     end
@@ -326,13 +340,16 @@ module rmr_free_list
     end
   end
 
+  ptr_t head_popped;
+
   always_comb begin
-    head_next = '0;
+    head_popped = '0;
     for (int unsigned p = 0; p <= W; p++) begin
       if (pop_count_i == CountBits'(p)) begin
-        head_next = head_next | head_offset[p];
+        head_popped = head_popped | head_offset[p];
       end
     end
+    head_next = pop_i ? head_popped : head_q;
     if (head_jump) begin
       head_next = jump_head;
     end
@@ -511,15 +528,15 @@ module rmr_free_list
   assign lanes_spread = $countones(lane_taken) == $countones(release_valid_i);
 
   pop_within_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_count_i <= window_count_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pop_i || pop_count_i <= window_count_q);
 
   snap_pops_within_pops :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !snap_capture_i || snap_pops_i <= pop_count_i);
+      !snap_capture_i || (pop_i && snap_pops_i <= pop_count_i));
 
   no_pops_in_jump :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !head_jump || (pop_count_i == '0 && !snap_capture_i));
+      !head_jump || ((!pop_i || pop_count_i == '0) && !snap_capture_i));
 
   single_jump :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !jump_clash);

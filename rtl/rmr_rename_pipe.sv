@@ -57,6 +57,7 @@ module rmr_rename_pipe
 
     input  logic [        W-1:0][PregBits-1:0] int_window_i,
     input  logic [CountBits-1:0]               int_window_count_i,
+    output logic                               pop_o,
     output logic [CountBits-1:0]               int_pops_o,
     output logic [CountBits-1:0]               int_snap_pops_o,
     input  logic [        W-1:0][PregBits-1:0] fp_window_i,
@@ -454,8 +455,10 @@ module rmr_rename_pipe
     end
   end
 
-  assign int_pops_o      = r2_complete ? r2_q.int_pops : '0;
-  assign fp_pops_o       = r2_complete ? r2_q.fp_pops : '0;
+  // The counts are registered and the pop itself late, so the lists select on it last
+  assign pop_o           = r2_complete;
+  assign int_pops_o      = r2_q.int_pops;
+  assign fp_pops_o       = r2_q.fp_pops;
 
   // LOG ROW
   assign log_alloc_o     = r2_complete;
@@ -666,7 +669,7 @@ module rmr_rename_pipe
 
   a_pops_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    int_pops_o <= int_window_count_i && fp_pops_o <= fp_window_count_i)
+    !pop_o || (int_pops_o <= int_window_count_i && fp_pops_o <= fp_window_count_i))
   else $error("pops beyond the free-list window");
 
   a_capture_id_free :

@@ -111,6 +111,9 @@ module rmr_free_list_tb;
     logic [            W-1:0][PregBits-1:0] window;
     logic [    CountBits-1:0]               window_count;
     logic [    CountBits-1:0]               pop_count;
+    logic [    CountBits-1:0]               idle_count;  // offered while nothing is popped
+    logic                                   pop_take;
+    logic [    CountBits-1:0]               pop_request;
     logic                                   snap_capture;
     logic [     SnapBits-1:0]               snap_id;
     logic [    CountBits-1:0]               snap_pops;
@@ -133,7 +136,8 @@ module rmr_free_list_tb;
         .rst_ni         (rst_n),
         .window_o       (window),
         .window_count_o (window_count),
-        .pop_count_i    (pop_count),
+        .pop_count_i    (pop_request),
+        .pop_i          (pop_take),
         .snap_capture_i (snap_capture),
         .snap_id_i      (snap_id),
         .snap_pops_i    (snap_pops),
@@ -319,8 +323,14 @@ module rmr_free_list_tb;
       end
     endfunction
 
+    // A group that waits offers its count without popping, so a cycle without pops offers a
+    // random count with the pop low.
+    assign pop_take    = pop_count != '0 || snap_capture;
+    assign pop_request = pop_take ? pop_count : idle_count;
+
     function automatic void drive_idle();
       pop_count     = '0;
+      idle_count    = CountBits'(draw(W + 1));
       snap_capture  = 1'b0;
       snap_id       = '0;
       snap_pops     = '0;
@@ -336,6 +346,7 @@ module rmr_free_list_tb;
     // Inputs are random while the list is in reset, which must ignore them.
     function automatic void drive_noise();
       pop_count     = CountBits'(draw(W + 1));
+      idle_count    = CountBits'(draw(W + 1));
       snap_capture  = 1'(draw(2));
       snap_id       = SnapBits'(draw(Snapshots));
       snap_pops     = CountBits'(draw(W + 1));
