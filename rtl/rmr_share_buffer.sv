@@ -125,7 +125,8 @@ module rmr_share_buffer
         port_hit[i][e]  = valid_q[e] && tag_q[e] == port_tag[i];
         share_hit[i][e] = port_hit[i][e] && share_valid_i[i] && !share_new_i[i];
       end
-      port_active[i] = unshare_valid_i[i] || (share_valid_i[i] && !share_new_i[i] && share_apply_i);
+      // Taken as if the group completes; the late apply selects last
+      port_active[i] = unshare_valid_i[i] || (share_valid_i[i] && !share_new_i[i]);
     end
   end
 
@@ -222,6 +223,7 @@ module rmr_share_buffer
   count_t   [Entries-1:0]        free_rank;  // saturates at W
   logic     [Entries-1:0][W-1:0] alloc_select;
   logic     [Entries-1:0]        alloc;
+  logic     [Entries-1:0]        alloc_taken;  // the allocation if the group completes
   tag_t     [Entries-1:0]        alloc_tag;
   counter_t [Entries-1:0]        alloc_count;
 
@@ -239,12 +241,13 @@ module rmr_share_buffer
       alloc_tag[e]   = '0;
       alloc_count[e] = '0;
       for (int j = 0; j < W; j++) begin
-        alloc_select[e][j] = share_apply_i && free_start[e] && new_register[j]
+        alloc_select[e][j] = free_start[e] && new_register[j]
             && alloc_rank[j] == free_rank[e];
         alloc_tag[e] |= share_tag[j] & {TagBits{alloc_select[e][j]}};
         alloc_count[e] |= counter_t'(group_size[j]) & {CounterBits{alloc_select[e][j]}};
       end
-      alloc[e] = |alloc_select[e];
+      alloc_taken[e] = |alloc_select[e];
+      alloc[e] = share_apply_i && alloc_taken[e];
     end
   end
 
@@ -399,13 +402,14 @@ module rmr_share_buffer
       // A trimmed entry has committed of one or more, so a commit on it frees it, and shares
       // keep it.
       if (trim_select[e]) begin
-        reference = referenced_q[e] - counter_t'(1) + port_count[e];
+        reference = referenced_q[e] - counter_t'(1) + (share_apply_i ? port_count[e] : '0);
         commits   = wide_counter_t'(committed_q[e]) + wide_counter_t'(commit_count[e])
             - wide_counter_t'(1);
-        emptied   = referenced_q[e] == counter_t'(1) && port_count[e] == '0;
+        emptied   = referenced_q[e] == counter_t'(1) && (port_count[e] == '0 || !share_apply_i);
         orphaned  = 1'b0;
       end else begin
-        reference = walking ? base - port_count[e] : base + port_count[e];
+        reference = walking ? base - port_count[e]
+            : share_apply_i ? base + port_count[e] : base;
         commits   = wide_counter_t'(committed_q[e]) + wide_counter_t'(commit_count[e]);
         if (walking) begin
           emptied  = port_count[e] == base && commits == '0;
@@ -470,7 +474,8 @@ module rmr_share_buffer
         lanes[i] = port_hit[i][e] && port_active[i] && capture_port[i];
         alloc_part |= counter_t'(capture_group_size[i]) & {CounterBits{alloc_select[e][i]}};
       end
-      if (alloc[e]) begin
+      // A capture comes only with a completing group, so it takes the allocation as made
+      if (alloc_taken[e]) begin
         capture_valid[e] = alloc_part != '0;
         capture_count[e] = alloc_part;
       end else begin
@@ -561,7 +566,7 @@ module rmr_share_buffer
       logic shared;
       shared = 1'b0;
       for (int i = 0; i < W; i++) begin
-        shared |= port_hit[i][e] && port_active[i];
+        shared |= port_hit[i][e] && port_active[i] && (unshare_valid_i[i] || share_apply_i);
       end
       trim_frees[e] = trim_select[e] && referenced_q[e] == counter_t'(1) && !shared
           && !commit_named[e];
@@ -572,15 +577,23 @@ module rmr_share_buffer
   // The matches settle late, so their counts join the early sum last.
   logic [ShareCountBits-1:0] early_count;
   logic [ShareCountBits-1:0] late_gain;
-  logic [ShareCountBits-1:0] late_loss;
+
+  logic [ShareCountBits-1:0] kept_count;
+
+  // The entries a restore frees are counted a cycle late, off the path from the restore select.
+  // The count then reads low for one cycle, in which the pipeline is empty.
+  logic [ShareCountBits-1:0] restore_gain_q;
+  logic [ShareCountBits-1:0] restore_gain_d;
 
   always_comb begin
+    restore_gain_d = ShareCountBits'($countones(restore_frees))
+        - ShareCountBits'($countones(restore_kept));
     early_count = ShareCountBits'(
-        32'(free_entries_q) + 32'($countones(restore_frees)) + 32'(zombie_frees) -
-            (share_apply_i ? 32'($countones(new_register)) : 32'd0));
+        32'(free_entries_q) + 32'(restore_gain_q) + 32'(zombie_frees));
     late_gain = ShareCountBits'($countones({commit_frees, walk_frees, trim_frees}));
-    late_loss = ShareCountBits'($countones(restore_kept));
-    free_entries_d = early_count + late_gain - late_loss;
+    kept_count = early_count + late_gain;
+    free_entries_d = share_apply_i ? kept_count - ShareCountBits'($countones(new_register))
+        : kept_count;
   end
 
   assign free_entries_o = free_entries_q;
@@ -596,6 +609,7 @@ module rmr_share_buffer
       bias_q         <= '0;
       snap_valid_q   <= '0;
       free_entries_q <= ShareCountBits'(Entries);
+      restore_gain_q <= '0;
     end else begin
       valid_q        <= valid_d;
       zombie_q       <= zombie_d;
@@ -605,6 +619,7 @@ module rmr_share_buffer
       bias_q         <= bias_d;
       snap_valid_q   <= snap_valid_d;
       free_entries_q <= free_entries_d;
+      restore_gain_q <= restore_gain_d;
     end
   end
 
@@ -701,7 +716,7 @@ module rmr_share_buffer
   end
 
   always_comb begin
-    free_count_wrong = 32'(free_entries_q) != 32'($countones(free_start));
+    free_count_wrong = 32'(free_entries_q) + 32'(restore_gain_q) != 32'($countones(free_start));
     for (int e = 0; e < Entries; e++) begin
       tag_moved[e] = snap_held[e] && snap_held_q[e] && tag_q[e] != tag_last_q[e];
     end

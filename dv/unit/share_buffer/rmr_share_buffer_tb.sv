@@ -184,6 +184,7 @@ module rmr_share_buffer_tb;
     bit m_snap_valid[Snapshots][Entries];
     int m_snap_stored[Snapshots][Entries];
     int m_free;
+    int m_lag;  // entries a restore freed, which the count shows a cycle late
 
     bit n_valid[Entries];
     bit n_zombie[Entries];
@@ -195,6 +196,7 @@ module rmr_share_buffer_tb;
     bit n_snap_valid[Snapshots][Entries];
     int n_snap_stored[Snapshots][Entries];
     int n_free;
+    int n_lag;
 
     // Expected outputs of the cycle
     bit x_decline[W];
@@ -300,6 +302,7 @@ module rmr_share_buffer_tb;
         end
       end
       m_free = Entries;
+      m_lag = 0;
       recovery_left = 0;
       phase_left = 0;
     endfunction
@@ -376,7 +379,7 @@ module rmr_share_buffer_tb;
               order[i] = distinct;
               alloc_port.push_back(i);
             end
-            full = order[first] > m_free;
+            full = order[first] > m_free - m_lag;
             saturated = rank > Limit;
           end
           x_decline[i]   = full || saturated;
@@ -540,8 +543,10 @@ module rmr_share_buffer_tb;
       end
 
       n_free = 0;
+      n_lag = 0;
       for (int e = 0; e < Entries; e++) begin
         if (!n_valid[e] && !n_zombie[e]) n_free++;
+        if (restore && m_valid[e] && !n_valid[e] && !n_zombie[e] && commit_count[e] == 0) n_lag++;
       end
 
       for (int e = 0; e < Entries; e++) begin
@@ -567,6 +572,7 @@ module rmr_share_buffer_tb;
         end
       end
       m_free = n_free;
+      m_lag  = n_lag;
     endfunction
 
     // A cycle the protocol allows: every live entry keeps retired at or below referenced, and a
@@ -585,8 +591,8 @@ module rmr_share_buffer_tb;
     endfunction
 
     function automatic void check_state();
-      if (int'(free_entries) != m_free) begin
-        fail($sformatf("free_entries_o %0d, expected %0d", free_entries, m_free));
+      if (int'(free_entries) != m_free - m_lag) begin
+        fail($sformatf("free_entries_o %0d, expected %0d", free_entries, m_free - m_lag));
       end
       for (int e = 0; e < Entries; e++) begin
         if (probe_valid[e] !== m_valid[e] || probe_zombie[e] !== m_zombie[e]) begin
