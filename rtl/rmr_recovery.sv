@@ -274,13 +274,27 @@ module rmr_recovery
   always_comb begin
     walk_at_point = walk_row_q == point_q.row;
     walk_low      = walk_at_point ? point_q.keep : '0;
-    walk_len      = row_len(row_len_i, walk_row_q);
+    walk_len      = walk_len_q;
     walk_row_prev = row_prev(walk_row_q);
     walk_done     = walk_at_point | ((walk_row_prev == point_q.row) & (point_len <= point_q.keep));
   end
 
   assign walk_row_o      = walk_row_q;
   assign walk_row_next_o = walk_row_d;
+
+  // The walk row's length is read a cycle ahead, like its log entries. Only a cut in the same
+  // cycle can change it, which is the restore's cut of the row the walk then starts from.
+  logic [CountBits-1:0] walk_len_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_len_q <= '0;
+    end else if (cut_o && cut_row_o == walk_row_d) begin
+      walk_len_q <= cut_len_o;
+    end else begin
+      walk_len_q <= row_len(row_len_i, walk_row_d);
+    end
+  end
   assign walk_cycle_o = state_q == RecWalk;
 
   always_comb begin
@@ -503,6 +517,11 @@ module rmr_recovery
   end
 
   // ASSERTIONS
+  a_walk_len_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == RecWalk |-> walk_len_q == row_len(row_len_i, walk_row_q))
+  else $error("walk length read ahead differs from the row's length");
+
   logic in_reset;
   logic one_action;
   logic walk_in_flight;
