@@ -202,8 +202,9 @@ module rmr_map_table
   end
 
   // SATURATION HINTS
-  // A hint set in a cycle of hint_clear_i stays, because the buffer never lowers the counter of
-  // an entry that a share request names in that cycle. Every rewrite of the mapping wins.
+  // A clear wins over a set in the same cycle, because a trim can lower the very entry whose
+  // decline sets the hint, and a hint left on an entry below the limit would never be cleared.
+  // Every rewrite of the mapping wins too.
   if (Cfg.MovElim) begin : gen_hint
     logic [ IntArch-1:1] int_hint_q;
     logic [ IntArch-1:1] int_hint_d;
@@ -214,24 +215,24 @@ module rmr_map_table
 
     always_comb begin
       for (int n = 1; n < IntArch; n++) begin
-        int_hint_d[n] = int_hint_q[n] && !hint_clear_i;
+        int_hint_d[n] = int_hint_q[n];
         for (int j = 0; j < W; j++) begin
           if (hint_set_valid_i[j] && !hint_set_fp_i[j] && hint_set_arch_i[j] == ArchBits'(n)) begin
             int_hint_d[n] = 1'b1;
           end
         end
-        if (|int_write_hit[n] || |int_undo_hit[n] || restore_i || copy_i) begin
+        if (|int_write_hit[n] || |int_undo_hit[n] || restore_i || copy_i || hint_clear_i) begin
           int_hint_d[n] = 1'b0;
         end
       end
       for (int n = 0; n < FpArch; n++) begin
-        fp_hint_d[n] = fp_hint_q[n] && !hint_clear_i;
+        fp_hint_d[n] = fp_hint_q[n];
         for (int j = 0; j < W; j++) begin
           if (hint_set_valid_i[j] && hint_set_fp_i[j] && hint_set_arch_i[j] == ArchBits'(n)) begin
             fp_hint_d[n] = 1'b1;
           end
         end
-        if (|fp_write_hit[n] || |fp_undo_hit[n] || restore_i || copy_i) begin
+        if (|fp_write_hit[n] || |fp_undo_hit[n] || restore_i || copy_i || hint_clear_i) begin
           fp_hint_d[n] = 1'b0;
         end
       end
