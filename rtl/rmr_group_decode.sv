@@ -12,7 +12,6 @@ module rmr_group_decode
 );
 
   localparam int unsigned ArchBits = rmr_arch_bits(Cfg);
-  localparam int unsigned SlotBits = rmr_slot_bits(Cfg);
   localparam int unsigned Sources = 3;
   localparam int unsigned RegFieldBits = 5;
 
@@ -75,9 +74,11 @@ module rmr_group_decode
   typedef struct packed {
     logic                rd_valid;
     logic                rd_fp;
+    logic                rd_int;      // integer other than x0
     arch_t               rd;
     logic [Sources-1:0]  src_valid;
     logic [Sources-1:0]  src_fp;
+    logic [Sources-1:0]  src_int;
     arch_t [Sources-1:0] src;
     logic                move;
     logic                move_src;
@@ -202,15 +203,17 @@ module rmr_group_decode
 
     // Register fields
     info.rd_fp = rd_class == RegFp;
-    info.rd_valid = info.rd_fp || (rd_class == RegInt && rd != '0);
-    info.rd = info.rd_valid ? rd : '0;
+    info.rd_int = rd_class == RegInt && rd != '0;
+    info.rd_valid = info.rd_fp || info.rd_int;
+    info.rd = rd;
     for (int k = 0; k < Sources; k++) begin
       info.src_valid[k] = src_class[k] != RegNone;
       info.src_fp[k] = src_class[k] == RegFp;
+      info.src_int[k] = src_class[k] == RegInt;
     end
-    info.src[0] = info.src_valid[0] ? rs1 : '0;
-    info.src[1] = info.src_valid[1] ? rs2 : '0;
-    info.src[2] = info.src_valid[2] ? rs3 : '0;
+    info.src[0] = rs1;
+    info.src[1] = rs2;
+    info.src[2] = rs3;
 
     // Integer forms with a known result
     rs1_zero = rs1 == '0;
@@ -237,15 +240,17 @@ module rmr_group_decode
         || ((is_xor || is_sub || is_subw) && same_sources)
         || (is_and && (rs1_zero || rs2_zero))
         || (opcode == OpLui && insn[31:12] == '0);
-    info.zero_idiom = info.rd_valid && !info.rd_fp && zero_result;
+    // Every form below has a fixed destination class, so only x0 is tested
+    // and these flags need not wait for the class decode.
+    info.zero_idiom = zero_result && rd != '0;
 
     // Moves
     move_rs1 = (is_addi && imm_zero && !rs1_zero) || ((is_add || is_or) && rs2_zero && !rs1_zero)
         || (opcode == OpFp && fp_group == FpSgnj && funct3 == Funct3Sgnj
             && insn[26:25] == FmtDouble && same_sources);
     move_rs2 = (is_add || is_or) && rs1_zero && !rs2_zero;
-    info.move = info.rd_valid && (move_rs1 || move_rs2);
-    info.move_src = info.rd_valid && move_rs2;
+    info.move = (move_rs1 || move_rs2) && (rd != '0 || opcode == OpFp);
+    info.move_src = move_rs2 && rd != '0;
 
     // Memory kind and branches
     unique case (opcode)
@@ -270,44 +275,68 @@ module rmr_group_decode
   end
 
   // LINKS IN THE GROUP
-  // A scan from the oldest slot up leaves the youngest match in place.
+  // The register fields are compared as encoded, so the compares run beside
+  // the class decode. A link is the youngest older writer, one-hot.
+  function automatic logic [W-1:0] youngest(logic [W-1:0] hits);
+    logic [W-1:0] pick;
+    for (int m = 0; m < W; m++) begin
+      pick[m] = hits[m] && (hits >> (m + 1)) == '0;
+    end
+    return pick;
+  endfunction
+
+  logic [W-1:0][Sources-1:0][W-1:0] src_hit;  // older slots writing the source
+  logic [W-1:0][W-1:0] rd_hit;  // other slots writing the destination
+
   always_comb begin
     for (int i = 0; i < W; i++) begin
+      src_hit[i] = '0;
+      rd_hit[i]  = '0;
+      for (int j = 0; j < W; j++) begin
+        for (int k = 0; k < Sources; k++) begin
+          if (j < i && (info[j].rd_fp && info[i].src_fp[k] || info[j].rd_int && info[i].src_int[k])
+              && info[j].rd == info[i].src[k]) begin
+            src_hit[i][k][j] = 1'b1;
+          end
+        end
+        if (j != i && (info[j].rd_fp && info[i].rd_fp || info[j].rd_int && info[i].rd_int)
+            && info[j].rd == info[i].rd) begin
+          rd_hit[i][j] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      logic [W-1:0] older;
+      older = (W'(1) << i) - W'(1);
+
       dec_o[i] = '0;
       dec_o[i].valid = group_i.slot[i].valid;
       dec_o[i].rd_valid = info[i].rd_valid;
       dec_o[i].rd_fp = info[i].rd_fp;
-      dec_o[i].rd = info[i].rd;
+
+      // The fields leave as encoded, even from an empty slot, so the map
+      // reads need not wait for the decode.
+      dec_o[i].rd = group_i.slot[i].insn[7+:ArchBits];
       dec_o[i].src_valid = info[i].src_valid;
       dec_o[i].src_fp = info[i].src_fp;
-      dec_o[i].src = info[i].src;
+      dec_o[i].src[0] = group_i.slot[i].insn[15+:ArchBits];
+      dec_o[i].src[1] = group_i.slot[i].insn[20+:ArchBits];
+      dec_o[i].src[2] = group_i.slot[i].insn[27+:ArchBits];
       dec_o[i].move = info[i].move;
       dec_o[i].move_src = info[i].move_src;
       dec_o[i].zero_idiom = info[i].zero_idiom;
       dec_o[i].mem = info[i].mem;
       dec_o[i].branch = info[i].branch;
-
-      for (int j = 0; j < i; j++) begin
-        for (int k = 0; k < Sources; k++) begin
-          if (info[j].rd_valid && info[i].src_valid[k] && info[j].rd_fp == info[i].src_fp[k]
-              && info[j].rd == info[i].src[k]) begin
-            dec_o[i].src_link[k] = 1'b1;
-            dec_o[i].src_slot[k] = SlotBits'(j);
-          end
-        end
-        if (info[j].rd_valid && info[i].rd_valid && info[j].rd_fp == info[i].rd_fp
-            && info[j].rd == info[i].rd) begin
-          dec_o[i].old_link = 1'b1;
-          dec_o[i].old_slot = SlotBits'(j);
-        end
+      for (int k = 0; k < Sources; k++) begin
+        dec_o[i].src_link[k]   = src_hit[i][k] != '0;
+        dec_o[i].src_writer[k] = youngest(src_hit[i][k]);
       end
-
-      dec_o[i].last_writer = info[i].rd_valid;
-      for (int j = i + 1; j < W; j++) begin
-        if (info[j].rd_valid && info[j].rd_fp == info[i].rd_fp && info[j].rd == info[i].rd) begin
-          dec_o[i].last_writer = 1'b0;
-        end
-      end
+      dec_o[i].old_link = (rd_hit[i] & older) != '0;
+      dec_o[i].old_writer = youngest(rd_hit[i] & older);
+      dec_o[i].last_writer = info[i].rd_valid && (rd_hit[i] & ~older) == '0;
     end
   end
 
@@ -321,10 +350,14 @@ module rmr_group_decode
   end
 
   // ASSERTIONS
+  // A link bit agrees with its writer vector, so a nonzero vector with no
+  // second bit set is one-hot.
   always_comb begin
     for (int i = 0; i < W; i++) begin
       if (!dec_o[i].valid) begin
-        assert final (dec_o[i] == '0)
+        assert final ({dec_o[i].rd_valid, dec_o[i].src_valid, dec_o[i].src_link, dec_o[i].src_writer,
+                       dec_o[i].old_link, dec_o[i].old_writer, dec_o[i].last_writer, dec_o[i].move,
+                       dec_o[i].zero_idiom, dec_o[i].mem, dec_o[i].branch} == '0)
         else $error("invalid slot %0d carries fields", i);
       end
       if (dec_o[i].move || dec_o[i].zero_idiom) begin
@@ -342,14 +375,20 @@ module rmr_group_decode
         else $error("slot %0d move without a usable source", i);
       end
       for (int k = 0; k < Sources; k++) begin
+        assert final (dec_o[i].src_link[k] == (dec_o[i].src_writer[k] != '0))
+        else $error("slot %0d source %0d link and writer disagree", i, k);
         if (dec_o[i].src_link[k]) begin
-          assert final (dec_o[i].src_valid[k] && int'(dec_o[i].src_slot[k]) < i
+          assert final (dec_o[i].src_valid[k] && (dec_o[i].src_writer[k] >> i) == '0
+                        && (dec_o[i].src_writer[k] & (dec_o[i].src_writer[k] - 1'b1)) == '0
                         && (dec_o[i].src_fp[k] || dec_o[i].src[k] != '0))
           else $error("slot %0d source %0d linked to a younger slot or x0", i, k);
         end
       end
+      assert final (dec_o[i].old_link == (dec_o[i].old_writer != '0))
+      else $error("slot %0d old link and writer disagree", i);
       if (dec_o[i].old_link) begin
-        assert final (dec_o[i].rd_valid && int'(dec_o[i].old_slot) < i)
+        assert final (dec_o[i].rd_valid && (dec_o[i].old_writer >> i) == '0
+                      && (dec_o[i].old_writer & (dec_o[i].old_writer - 1'b1)) == '0)
         else $error("slot %0d old mapping linked to a younger slot", i);
       end
     end

@@ -147,14 +147,14 @@ module rmr_rat
     logic                     valid;
     logic                     rd_valid;     // writes a mapped register
     logic                     rd_fp;
-    logic [ArchBits-1:0]      rd;
+    logic [ArchBits-1:0]      rd;           // as encoded, read with rd_valid
     logic [2:0]               src_valid;    // rs1, rs2, rs3
     logic [2:0]               src_fp;
-    logic [2:0][ArchBits-1:0] src;
+    logic [2:0][ArchBits-1:0] src;          // as encoded, read with src_valid
     logic [2:0]               src_link;     // produced by an older slot of the group
-    logic [2:0][SlotBits-1:0] src_slot;
+    logic [2:0][W-1:0]        src_writer;   // youngest such slot, one-hot
     logic                     old_link;     // rd written by an older slot of the group
-    logic [SlotBits-1:0]      old_slot;
+    logic [W-1:0]             old_writer;   // youngest such slot, one-hot
     logic                     last_writer;  // youngest writer of rd in the group
     logic                     move;
     logic                     move_src;     // 0 for rs1, 1 for rs2
@@ -194,6 +194,7 @@ module rmr_rat
 
   logic        [            W-1:0][ PregBits-1:0] int_window;
   logic        [    CountBits-1:0]                int_window_count;
+  logic                                           pop;
   logic        [    CountBits-1:0]                int_pops;
   logic        [    CountBits-1:0]                int_snap_pops;
   logic        [FreeCountBits-1:0]                int_free_count;
@@ -325,6 +326,7 @@ module rmr_rat
       .trim_i             (trim),
       .int_window_i       (int_window),
       .int_window_count_i (int_window_count),
+      .pop_o              (pop),
       .int_pops_o         (int_pops),
       .int_snap_pops_o    (int_snap_pops),
       .fp_window_i        (fp_window),
@@ -391,6 +393,7 @@ module rmr_rat
       .window_o       (int_window),
       .window_count_o (int_window_count),
       .pop_count_i    (int_pops),
+      .pop_i          (pop),
       .snap_capture_i (snap_capture),
       .snap_id_i      (snap_capture_id),
       .snap_pops_i    (int_snap_pops),
@@ -415,6 +418,7 @@ module rmr_rat
       .window_o       (fp_window),
       .window_count_o (fp_window_count),
       .pop_count_i    (fp_pops),
+      .pop_i          (pop),
       .snap_capture_i (snap_capture),
       .snap_id_i      (snap_capture_id),
       .snap_pops_i    (fp_snap_pops),

@@ -38,6 +38,9 @@ module rmr_rename_r1
   localparam int unsigned SumBits = rmr_max(ShareCountBits, CountBits) + 1;
 
   // MAP READS
+  // The ports take the register fields as encoded, so the reads start
+  // before the class decode. A port whose operand is absent reads a mapping
+  // that is masked below.
   always_comb begin
     for (int i = 0; i < W; i++) begin
       for (int j = 0; j < 3; j++) begin
@@ -52,45 +55,66 @@ module rmr_rename_r1
   // DIRECT POINTERS
   // A pointer into R2 is only taken when R2 completes in the same cycle, so
   // the last-group register holds its target when this group reaches R2.
+  function automatic logic [SlotBits-1:0] encode(logic [W-1:0] one_hot);
+    logic [SlotBits-1:0] slot;
+    slot = '0;
+    for (int m = 0; m < W; m++) begin
+      if (one_hot[m]) begin
+        slot |= SlotBits'(m);
+      end
+    end
+    return slot;
+  endfunction
+
   logic [W-1:0]                             writes;
+  logic [W-1:0][Operands-1:0]               operand_valid;
   logic [W-1:0][Operands-1:0]               operand_fp;
   logic [W-1:0][Operands-1:0][ArchBits-1:0] operand_arch;
+  logic [W-1:0][Operands-1:0][       W-1:0] writer;  // youngest older writer, one-hot
   logic [W-1:0][Operands-1:0]               operand_link;
   logic [W-1:0][Operands-1:0][SlotBits-1:0] operand_link_slot;
+  logic [W-1:0][Operands-1:0][PregBits-1:0] operand_map_preg;
+  logic [W-1:0]                             r2_writes;  // last writers of the group in R2
+  logic [W-1:0]                             r2_x0;  // what an absent operand matches
   logic [W-1:0][Operands-1:0][       W-1:0] r2_match;
   logic [W-1:0][Operands-1:0]               direct_last;
   logic [W-1:0][Operands-1:0][SlotBits-1:0] direct_slot;
 
   always_comb begin
+    for (int k = 0; k < W; k++) begin
+      r2_writes[k] = r2_valid_i & r2_group_i.slot[k].rd_valid & r2_group_i.slot[k].last_writer;
+      r2_x0[k]     = ~r2_group_i.slot[k].rd_fp & (r2_group_i.slot[k].rd == '0);
+    end
+
     for (int i = 0; i < W; i++) begin
-      writes[i] = dec_i[i].valid & dec_i[i].rd_valid;
+      writes[i] = dec_i[i].rd_valid;
       for (int j = 0; j < 3; j++) begin
-        operand_fp[i][j]        = dec_i[i].src_fp[j];
-        operand_arch[i][j]      = dec_i[i].src[j];
-        operand_link[i][j]      = dec_i[i].src_link[j];
-        operand_link_slot[i][j] = dec_i[i].src_slot[j];
+        operand_valid[i][j] = dec_i[i].src_valid[j];
+        operand_fp[i][j]    = dec_i[i].src_fp[j];
+        operand_arch[i][j]  = dec_i[i].src[j];
+        operand_link[i][j]  = dec_i[i].src_link[j];
+        writer[i][j]        = dec_i[i].src_writer[j];
       end
-      operand_fp[i][OldDest]        = dec_i[i].rd_fp;
-      operand_arch[i][OldDest]      = dec_i[i].rd;
-      operand_link[i][OldDest]      = dec_i[i].old_link;
-      operand_link_slot[i][OldDest] = dec_i[i].old_slot;
+      operand_valid[i][OldDest] = dec_i[i].rd_valid;
+      operand_fp[i][OldDest]    = dec_i[i].rd_fp;
+      operand_arch[i][OldDest]  = dec_i[i].rd;
+      operand_link[i][OldDest]  = dec_i[i].old_link;
+      writer[i][OldDest]        = dec_i[i].old_writer;
 
       for (int j = 0; j < Operands; j++) begin
+        operand_link_slot[i][j] = encode(writer[i][j]);
+        operand_map_preg[i][j]  = operand_valid[i][j] ? map_read_preg_i[Operands*i+j] : '0;
+
+        // An absent operand is an integer x0 to the compare.
         for (int k = 0; k < W; k++) begin
-          r2_match[i][j][k] = r2_valid_i & r2_group_i.slot[k].rd_valid
-                            & r2_group_i.slot[k].last_writer
-                            & (r2_group_i.slot[k].rd_fp == operand_fp[i][j])
-                            & (r2_group_i.slot[k].rd == operand_arch[i][j]);
+          r2_match[i][j][k] = r2_writes[k] & (r2_group_i.slot[k].rd_fp == operand_fp[i][j])
+                            & (operand_valid[i][j] ? r2_group_i.slot[k].rd == operand_arch[i][j]
+                                                   : r2_x0[k]);
         end
-        direct_last[i][j] = ~operand_link[i][j] & (|r2_match[i][j]);
-        direct_slot[i][j] = operand_link[i][j] ? operand_link_slot[i][j] : '0;
+        direct_last[i][j] = ~operand_link[i][j] & (r2_match[i][j] != '0);
 
         // The last writer of a register in R2 is unique, so an OR encodes it.
-        for (int k = 0; k < W; k++) begin
-          if (!operand_link[i][j] && r2_match[i][j][k]) begin
-            direct_slot[i][j] |= SlotBits'(k);
-          end
-        end
+        direct_slot[i][j] = operand_link[i][j] ? operand_link_slot[i][j] : encode(r2_match[i][j]);
       end
     end
   end
@@ -101,9 +125,9 @@ module rmr_rename_r1
   logic [W-1:0][Operands-1:0][SlotBits-1:0] final_slot;
   logic [W-1:0][Operands-1:0][PregBits-1:0] final_map_preg;
   logic [W-1:0]                             eliminated;
+  logic [W-1:0]                             covered;  // kept moves within the free entries
 
   if (Cfg.MovElim) begin : gen_chain
-    logic [W-1:0][Operands-1:0][W-1:0] writer;  // older slot written, one-hot
     logic [W-1:0][Operands-1:0] seen;  // written by the group in R2
     logic [W-1:0] zero_idioms;
     logic [W-1:0] r2_zero;  // slots of R2 whose result is p0
@@ -132,13 +156,9 @@ module rmr_rename_r1
     logic [W-1:0] full;
     logic [SumBits-1:0] room;
 
-    // Writers in the group and in R2
     always_comb begin
       for (int i = 0; i < W; i++) begin
         for (int j = 0; j < Operands; j++) begin
-          for (int m = 0; m < W; m++) begin
-            writer[i][j][m] = operand_link[i][j] && operand_link_slot[i][j] == SlotBits'(m);
-          end
           seen[i][j] = r2_match[i][j] != '0;
         end
       end
@@ -150,7 +170,7 @@ module rmr_rename_r1
     // one hop and the closure behind it, so the closure needs W - 2 hops.
     always_comb begin
       for (int i = 0; i < W; i++) begin
-        candidate[i] = writes[i] & dec_i[i].move;
+        candidate[i] = dec_i[i].move;
         source[i]    = dec_i[i].move_src ? 2'b10 : 2'b01;
       end
 
@@ -218,8 +238,8 @@ module rmr_rename_r1
             root_link[i][j]     = operand_link[i][j];
             root_last[i][j]     = direct_last[i][j];
             root_slot[i][j]     = direct_slot[i][j];
-            root_map_preg[i][j] = map_read_preg_i[Operands*i+j];
-            root_arch[i][j]     = operand_arch[i][j];
+            root_map_preg[i][j] = operand_map_preg[i][j];
+            root_arch[i][j]     = operand_valid[i][j] ? operand_arch[i][j] : '0;
             root_zero[i][j]     = direct_zero[i][j];
           end else begin
             root_link[i][j]     = 1'b0;
@@ -250,12 +270,15 @@ module rmr_rename_r1
       for (int i = 0; i < W; i++) begin
         source_zero[i] = source[i][1] ? direct_zero[i][1] : direct_zero[i][0];
       end
+      // Only the deepest move of a chain reads p0 directly, because the
+      // others read a move and a move is never a zero idiom, so no terminal
+      // bits are needed. An FP move never has p0 for its root.
       for (int i = 0; i < W; i++) begin
-        move_zero[i] = terminal[i] & source_zero[i];
+        move_zero[i] = source_zero[i];
         for (int m = 0; m < W; m++) begin
-          move_zero[i] |= (source[i][1] ? chain[i][1][m] : chain[i][0][m]) & terminal[m]
-                        & source_zero[m];
+          move_zero[i] |= (source[i][1] ? chain[i][1][m] : chain[i][0][m]) & source_zero[m];
         end
+        move_zero[i] &= candidate[i] & ~dec_i[i].rd_fp;
       end
     end
 
@@ -294,6 +317,7 @@ module rmr_rename_r1
         over[i] = counted[i] & ((at_least[i] & room_is) != '0);
       end
       full       = over & ~move_zero;
+      covered    = counted & ~over;
       eliminated = candidate & ~hinted & ~full;
     end
 
@@ -357,10 +381,11 @@ module rmr_rename_r1
           final_link[i][j]     = operand_link[i][j];
           final_last[i][j]     = direct_last[i][j];
           final_slot[i][j]     = direct_slot[i][j];
-          final_map_preg[i][j] = map_read_preg_i[Operands*i+j];
+          final_map_preg[i][j] = operand_map_preg[i][j];
         end
       end
       eliminated = '0;
+      covered    = '0;
       move_o     = '0;
     end
 
@@ -369,12 +394,21 @@ module rmr_rename_r1
   end
 
   // ALLOCATION ORDER
-  // The counts below each slot are formed as thermometers, one gate per
-  // slot, because the moves that allocate are known late in R1.
+  // The counts below each slot are summed as adder trees of full adders,
+  // because the moves that allocate are known late in R1.
+  function automatic logic [CountBits-1:0] count_ones(logic [W-1:0] bits);
+    logic [W+1:0] padded;
+    logic [CountBits-1:0] count;
+    padded = {2'b00, bits};
+    count  = '0;
+    for (int g = 0; g < W; g += 3) begin
+      count += CountBits'(2'(padded[g]) + 2'(padded[g+1]) + 2'(padded[g+2]));
+    end
+    return count;
+  endfunction
+
   logic [W-1:0]                alloc_int;
   logic [W-1:0]                alloc_fp;
-  logic [  W:0][        W+1:0] int_below;  // bit n: at least n integer allocations below
-  logic [  W:0][        W+1:0] fp_below;
   logic [  W:0][CountBits-1:0] int_before;  // integer allocations of slots below
   logic [  W:0][CountBits-1:0] fp_before;
   logic [W-1:0]                snap_branch;
@@ -383,32 +417,18 @@ module rmr_rename_r1
   always_comb begin
     for (int i = 0; i < W; i++) begin
       alloc_int[i]   = writes[i] & ~dec_i[i].rd_fp & ~dec_i[i].zero_idiom & ~eliminated[i];
-      alloc_fp[i]    = writes[i] & dec_i[i].rd_fp & ~eliminated[i];
+      // An FP move never has p0 for its root, so its pops skip that test.
+      alloc_fp[i]    = dec_i[i].rd_fp & ~covered[i];
       snap_branch[i] = dec_i[i].valid & dec_i[i].branch & group_i.slot[i].low_conf;
     end
 
     for (int i = 0; i <= W; i++) begin
-      int_below[i]    = '0;
-      fp_below[i]     = '0;
-      int_below[i][0] = 1'b1;
-      fp_below[i][0]  = 1'b1;
-      for (int k = 0; k < i; k++) begin
-        for (int n = W; n > 0; n--) begin
-          int_below[i][n] = int_below[i][n] | (int_below[i][n-1] & alloc_int[k]);
-          fp_below[i][n]  = fp_below[i][n] | (fp_below[i][n-1] & alloc_fp[k]);
-        end
+      logic [W-1:0] below;
+      for (int k = 0; k < W; k++) begin
+        below[k] = k < i;
       end
-
-      int_before[i] = '0;
-      fp_before[i]  = '0;
-      for (int n = 1; n <= W; n++) begin
-        if (int_below[i][n] && !int_below[i][n+1]) begin
-          int_before[i] |= CountBits'(n);
-        end
-        if (fp_below[i][n] && !fp_below[i][n+1]) begin
-          fp_before[i] |= CountBits'(n);
-        end
-      end
+      int_before[i] = count_ones(alloc_int & below);
+      fp_before[i]  = count_ones(alloc_fp & below);
     end
 
     for (int i = 0; i < W; i++) begin
@@ -430,7 +450,7 @@ module rmr_rename_r1
       group_o.slot[i].valid = dec_i[i].valid;
       group_o.slot[i].rd_valid = writes[i];
       group_o.slot[i].rd_fp = dec_i[i].rd_fp;
-      group_o.slot[i].rd = dec_i[i].rd;
+      group_o.slot[i].rd = dec_i[i].rd_valid ? dec_i[i].rd : '0;
       group_o.slot[i].last_writer = dec_i[i].last_writer;
       group_o.slot[i].alloc_int = alloc_int[i];
       group_o.slot[i].alloc_fp = alloc_fp[i];
