@@ -87,35 +87,116 @@ mid-traffic, and random paths on the formal build. The programs are in
 ``checksum``, ``dkernel``, and four random programs made by
 ``dv/scripts/gen_random.py``.
 
+Move elimination
+----------------
+
+In builds with move elimination the model follows ``move_elim`` of each
+dispatched group, because which moves are eliminated depends on the cycles
+in which commits, stalls and recoveries fall. It checks what the
+specification fixes around that choice:
+
+- An eliminated move takes the register its source reads and no list
+  register, and a move whose source is integer p0 is always eliminated.
+  Every other destination takes the next register of its list.
+- The model counts the live mappings of every register. A register goes
+  back to its list exactly when a commit ends its last live mapping, in
+  slot order, so the list order and the free counts are predicted exactly
+  (no other release happens while bypass is not built).
+- No register has more than 2\ :sup:`CounterBits` live mappings, and at
+  most ``ShareEntries`` registers have more than one.
+- ``share_used`` is at least the number of registers with two or more live
+  mappings and at most the number with a live mapping and an unsquashed
+  share, so it is zero after a drain.
+- ``move_eligible`` is exact, ``move_eliminated`` matches the dispatched
+  bits, and every eligible move that was not eliminated is matched by one
+  pre-decline or decline event, counted no later than the cycle its group
+  completes. A group never completes in a cycle with a decline.
+- ``trim`` is never raised during a recovery, and only while some register
+  has both a committed overwrite and a committed share.
+- After an exception, ``decode_ready_o`` rises exactly one cycle after the
+  copy plus one cycle for each row in flight whose group eliminated a move
+  onto a register other than p0.
+
+A group that completes renaming in the cycle of a recovery is never
+dispatched, so only its ``move_eliminated`` count is seen. The model takes
+its eliminated moves in slot order, which the recovery undoes whatever the
+choice. In builds without move elimination ``move_elim`` and every sharing
+event must be zero.
+
+The event outputs are registered, so the counts of a cycle are read from the
+next one, by the model and by the directed tests alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``share_chain_past_saturation``
+     - with no commit, moves 1 to 7 from one register are eliminated and the
+       8th is declined and replayed one cycle late, which moves a younger
+       share onto the register its source now reads; the next move finds
+       the entry at the limit, is declined and sets the saturation hint,
+       which keeps later moves from being offered until a trim after a
+       committed overwrite clears it (DR-3, DR-8, SR-5)
+   * - ``share_restore_between_move_and_redefinition``
+     - a restore to a snapshot between a move and the squashed redefinition
+       of its source, and one to a snapshot after the redefinition, accepted
+       in the redefinition's C2 cycle so that it leaves ``committed`` equal
+       to ``referenced`` before any trim; after a drain each register is
+       handed out exactly once
+   * - ``share_exception_buffer_full``
+     - 32 registers shared and the 33rd move declined for a full buffer,
+       then an exception over every row, its share walk timing and an empty
+       buffer after it
+   * - ``share_fsgnj_s_no_move``
+     - fsgnj.s, fsgnj.d with unequal sources and fsgnjn.d are no moves, and
+       fsgnj.d rd, rs, rs is, also from FP p0, which is an ordinary register
+   * - ``share_chains``
+     - moves chained in one group, through registers allocated in the same
+       group, and across back-to-back groups, in both classes
+   * - ``share_move_from_p0``
+     - 24 moves from p0, through zero idioms, all eliminated with no entry
+       and no decline
+   * - ``share_decline_replay``
+     - a decline whose group first waits for the dispatch register, then
+       replays with one register on the list, waits for commits and takes
+       the list head
+   * - ``share_capture_beside_free``
+     - a snapshot captured in the cycle a commit frees an entry, the entry
+       reused by a younger share, and a restore of that snapshot (DR-4)
+   * - ``share_exception_mid_walk``
+     - an exception that takes over a branch walk with shares in walked and
+       unwalked rows (DR-5)
+   * - ``share_exception_walk_timing``
+     - the exception share walk with no rows of shares, with rows of shares,
+       with moves from p0 only and with a commit in flight
+   * - ``share_reset_mid_traffic``
+     - reset with shares in flight, and a group of moves offered in the first
+       cycle after reset
+   * - ``share_trim_then_squash``
+     - a trim after an overwrite and a share committed, with a second share
+       in flight that a restore then squashes (SR-2 as far as moves reach)
+   * - ``share_loop_source_never_rewritten``
+     - a one-group loop moving from a register that is never rewritten, at
+       six µops a cycle with elimination going on past seven moves (DR-8)
+
+Tests that need sharing run on the movelim and default builds. Those that
+also make sense without it (``share_restore_between_move_and_redefinition``,
+``share_fsgnj_s_no_move``, ``share_chains``, ``share_move_from_p0``,
+``share_exception_mid_walk``, ``share_exception_walk_timing`` and
+``share_reset_mid_traffic``) run on the plain build too, where every move
+takes a register of its own.
+
 Tests for the coming features
 -----------------------------
 
-These are planned with the sharing buffer and bypass, and do not exist yet.
+These are planned with bypass, and do not exist yet.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Case
-   * - ``share_chain_past_saturation``
-     - a chain of moves past counter saturation (DR-3)
-   * - ``share_restore_between_move_and_redefinition``
-     - a restore to a snapshot between a move and the redefinition of its
-       source, leaving ``committed`` equal to ``referenced``
-   * - ``share_capture_beside_free``
-     - snapshot capture in the cycle commit frees an entry (DR-4)
-   * - ``share_exception_mid_walk``, ``share_exception_buffer_full``
-     - exceptions during a walk with shares, and with the buffer full (DR-5)
-   * - ``share_loop_source_never_rewritten``
-     - six µops a cycle and elimination well past seven moves (DR-8)
-   * - ``share_trim_then_squash``
-     - trim never takes a reference of a sharer in flight (SR-2)
-   * - ``share_hint_cleared_after_trim``
-     - a saturation hint is cleared when its entry leaves saturation (SR-5)
-   * - ``share_fsgnj_s_no_move``, ``share_move_from_p0``,
-       ``share_decline_replay``
-     - fsgnj.s is no move, a move whose source maps to p0, a decline replay
-       under backpressure and a short list
    * - ``bypass_replay_commit_in_flight``
      - a bypass in a decline replay with the producer's commit in flight
        (DR-2)

@@ -17,6 +17,8 @@ struct Config {
   unsigned fp_phys = 192;
   unsigned rob_rows = 42;
   unsigned snapshots = 12;
+  unsigned share_entries = 32;
+  unsigned counter_bits = 3;
   bool movelim = false;
   bool membyp = false;
 };

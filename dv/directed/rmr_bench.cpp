@@ -70,7 +70,12 @@ void Bench::tick() {
   if (verbose) print(c);
   bookkeep(c);
   last_ = c;
+
+  // The trace files each cycle's event counts under the cycle they count,
+  // one cycle before they show at the port.
+  if (!trace_.empty()) trace_.back().events = c.events;
   trace_.push_back(c);
+  trace_.back().events = Events{};
   cycle_++;
   check(!context_->gotError() && !context_->gotFinish(), "an assertion of the design failed");
   if (tlm_.failed()) check(false, "model: " + tlm_.error());
@@ -531,11 +536,12 @@ void Bench::drain() {
 
   const unsigned int_full = cfg_.int_phys - 1 - (cfg_.int_arch - 1);
   const unsigned fp_full = cfg_.fp_phys - cfg_.fp_arch;
+  const Status& s = last_.status;
   std::ostringstream text;
-  text << "after the drain: expected int_free " << int_full << " fp_free " << fp_full << " rows_used 0, seen "
-       << last_.status.int_free << " " << last_.status.fp_free << " " << last_.status.rows_used;
-  check(last_.status.int_free == int_full && last_.status.fp_free == fp_full && last_.status.rows_used == 0,
-        text.str());
+  text << "after the drain: expected int_free " << int_full << " fp_free " << fp_full
+       << " rows_used 0 share_used 0, seen " << s.int_free << " " << s.fp_free << " " << s.rows_used << " "
+       << s.share_used;
+  check(s.int_free == int_full && s.fp_free == fp_full && s.rows_used == 0 && s.share_used == 0, text.str());
 }
 
 }  // namespace rmr

@@ -81,6 +81,8 @@ class Bench {
   uint64_t decode_fire_cycle(unsigned group) const;
   unsigned walk_cycles() const { return walk_cycles_; }
   uint64_t renamed_uops() const { return renamed_uops_; }
+  // Each traced cycle carries the events it counts, which show at the port a
+  // cycle later, so the last cycle run has none yet.
   unsigned count_events(const std::function<bool(const Cycle&)>& pick) const;
 
   // CHECKS
@@ -92,7 +94,7 @@ class Bench {
   std::mt19937_64& rng() { return rng_; }
 
   // Redefines every architectural register, commits everything and checks
-  // that both lists are full and no row is in flight.
+  // that both lists are full, no row is in flight and the buffer is empty.
   void drain();
   Group redefine_int(unsigned first) const;
   Group redefine_fp(unsigned first) const;

@@ -37,6 +37,7 @@ bool build_config(const std::string& name, rmr::Config& cfg) {
     cfg.fp_phys = 12;
     cfg.rob_rows = 4;
     cfg.snapshots = 2;
+    cfg.share_entries = 4;
     cfg.movelim = true;
     return true;
   }
@@ -84,6 +85,7 @@ int main(int argc, char** argv) {
   rmr::add_review2_tests(tests);
   rmr::add_resource_tests(tests);
   rmr::add_reset_tests(tests);
+  rmr::add_share_tests(tests);
   if (list) {
     for (const rmr::TestCase& t : tests) std::printf("%s\n", t.name);
     return 0;

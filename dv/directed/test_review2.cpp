@@ -249,16 +249,19 @@ void pr1_mispredict_after_walk(Bench& b) {
   }
   if (b.failed()) return;
   expect_walk_events(b, t);
-  std::ostringstream walk;
-  walk << "walk of M from row 20: expected " << kRowsWalkedByM << " walk cycles and decode_ready low until cycle "
-       << end_of_m << ", seen " << walks_between(b, t, end_of_m) << " walk cycles and decode_ready "
-       << b.last().decode_ready << " in cycle " << end_of_m - 1;
-  b.check(walks_between(b, t, end_of_m) == kRowsWalkedByM && !b.last().decode_ready, walk.str());
+  const bool low_in_walk = !b.last().decode_ready;
 
   // N mispredicts in the first cycle after M's recovery, before any group
   b.resolve(0, kRowN, kSlotN, true);
   const RecoveryTiming timing = observe_recovery(b);
   if (b.failed()) return;
+
+  // The events of M's last walk cycle are known only once the next cycle has run
+  std::ostringstream walk;
+  walk << "walk of M from row 20: expected " << kRowsWalkedByM << " walk cycles and decode_ready low until cycle "
+       << end_of_m << ", seen " << walks_between(b, t, end_of_m) << " walk cycles and decode_ready " << !low_in_walk
+       << " in cycle " << end_of_m - 1;
+  b.check(walks_between(b, t, end_of_m) == kRowsWalkedByM && low_in_walk, walk.str());
   const bool ended = b.count_events([&](const Cycle& c) {
     return c.cycle == end_of_m && c.decode_ready && !c.status.recovering;
   }) == 1;

@@ -52,6 +52,7 @@ struct Uop {
   bool alloc = false;
   unsigned new_preg = 0;
   unsigned old_preg = 0;
+  bool share = false;  // eliminated move onto a register other than integer p0
   bool snap = false;
   unsigned snap_id = 0;
   bool resolved = false;
@@ -66,7 +67,19 @@ struct Row {
   uint64_t serial = 0;
   unsigned renamed = 0;  // µops renamed into the row
   unsigned length = 0;   // µops not squashed
+  bool shares = false;   // the group eliminated a move onto a register other than p0
+  bool passed = false;   // a cut row whose kept µops have all committed
   std::array<Uop, kMaxWidth> uop{};
+};
+
+// Mappings of one physical register since it was last allocated. Counts are
+// kept as the specification defines them, so the buffer's own counters, which
+// trims lower, never need to be known.
+struct RegisterState {
+  unsigned live = 0;     // live mappings
+  unsigned shares = 0;   // shares not squashed
+  unsigned commits = 0;  // committed overwrites, counted at the release cycle
+  unsigned retires = 0;  // committed shares
 };
 
 struct Snapshot {
@@ -104,6 +117,9 @@ struct Episode {
   uint64_t point = 0;
   uint64_t frontier = 0;      // every squashed µop at or after this key is undone
   std::deque<unsigned> walk;  // rows still to walk, youngest first
+  uint64_t copy = kNever;     // cycle of the exception's copy from the architectural map
+  unsigned share_rows = 0;    // rows the exception share walk visits
+  unsigned share_walks = 0;   // walk_cycle events seen in the share walk
 };
 
 struct RecoveryPoint {
@@ -119,6 +135,23 @@ struct DispatchRegister {
   bool counted = false;
   DispatchGroup expected;
 };
+
+struct GroupCounts {
+  unsigned renamed = 0;
+  unsigned zero_idioms = 0;
+  unsigned moves = 0;
+  unsigned eliminated = 0;
+  bool snap_taken = false;
+  bool snap_unavailable = false;
+};
+
+bool any_event(const Events& e) {
+  return e.renamed || e.move_eligible || e.move_eliminated || e.zero_idiom || e.predecline_saturated ||
+         e.predecline_full || e.decline_saturated || e.decline_full || e.trim || e.byp_predicted || e.byp_made ||
+         e.byp_declined || e.byp_mismatch || e.snap_taken || e.snap_unavailable || e.walk_cycle ||
+         e.stall_int_regs || e.stall_fp_regs || e.stall_row || e.stall_dispatch || e.stall_recovery ||
+         e.train_dropped;
+}
 
 std::string operand_text(const Operand& op) {
   std::ostringstream text;
@@ -148,12 +181,16 @@ class TlmState {
   void check_reset_cycle(const Cycle& c);
   void check_episode_levels(const Cycle& c);
   void check_status(const Cycle& c);
-  void check_quiet_events(const Cycle& c);
+  void check_quiet_events(const Cycle& c, const Events& e);
+  void check_trim(const Cycle& c, const Events& e);
   void check_dispatch(const Cycle& c);
-  void take_walk_cycle(const Cycle& c);
-  void rename(const Cycle& c, unsigned& renamed, unsigned& zero_idioms, unsigned& moves,
-              bool& snap_taken, bool& snap_unavailable);
+  void take_walk_cycle(const Cycle& c, const Events& e);
+  void rename(const Cycle& c, const DispatchGroup* seen, unsigned eliminated_count, GroupCounts& counts);
+  void check_mapping_limits(uint64_t t, const Row& row);
   void commit(const Cycle& c);
+  bool commit_busy(uint64_t t) const;
+  unsigned exception_share_rows() const;
+  bool trim_candidate() const;
   const Uop* uop_in_flight(unsigned row, unsigned slot) const;
   bool select_point(const Cycle& c, RecoveryPoint& best) const;
   bool arbitrate(const Cycle& c, bool accept, const RecoveryPoint& chosen);
@@ -166,6 +203,8 @@ class TlmState {
   unsigned rows_live() const;
   FreeList& list(bool fp) { return fp ? fp_list_ : int_list_; }
   unsigned& map(bool fp, unsigned arch) { return fp ? fp_map_[arch] : int_map_[arch]; }
+  RegisterState& reg(bool fp, unsigned preg) { return fp ? fp_regs_[preg] : int_regs_[preg]; }
+  static bool zero_register(bool fp, unsigned preg) { return !fp && preg == 0; }
 
   Config cfg_;
   uint32_t payload_mask_;
@@ -177,6 +216,9 @@ class TlmState {
   std::vector<unsigned> int_map_, fp_map_;
   std::vector<unsigned> int_arch_map_, fp_arch_map_;
   FreeList int_list_, fp_list_;
+  std::vector<RegisterState> int_regs_, fp_regs_;
+  int64_t declines_open_ = 0;  // declines counted and not yet matched by a renamed move
+  uint64_t declined_group_ = kNever;  // decode cycle of the group last declined
   std::vector<Row> rows_;
   std::vector<Snapshot> snaps_;
   std::vector<unsigned> snap_frees_;  // free from the next cycle
@@ -210,6 +252,11 @@ void TlmState::clear_state() {
   fp_arch_map_ = fp_map_;
   int_list_.init(cfg_.int_phys - 1, 1, cfg_.int_phys - 1);
   fp_list_.init(cfg_.fp_phys, cfg_.fp_arch, cfg_.fp_phys - cfg_.fp_arch);
+  int_regs_.assign(cfg_.int_phys, RegisterState{});
+  fp_regs_.assign(cfg_.fp_phys, RegisterState{});
+  for (unsigned i = 0; i < cfg_.fp_arch; i++) fp_regs_[i].live = 1;
+  declines_open_ = 0;
+  declined_group_ = kNever;
   rows_.assign(cfg_.rob_rows, Row{});
   snaps_.assign(cfg_.snapshots, Snapshot{});
   snap_frees_.clear();
@@ -272,18 +319,27 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
   }
   const uint64_t t = c.cycle;
 
+  // Events are registered, so the counts of this cycle show in the next one.
+  // A reset in the next cycle clears them before they can be seen.
+  const Events none{};
+  const Events& e = next.in_reset ? none : next.events;
+
   // AFTER RESET
   if (since_reset_ == 1 && !c.decode_ready) {
     fail(t, "decode_ready is not high in the cycle after the first clock edge out of reset");
+  }
+  if (since_reset_ <= 1 && any_event(c.events)) {
+    fail(t, "an event is raised in the first cycle after reset or in the one before it");
   }
   if (since_reset_ != kNever) since_reset_++;
 
   // LEVELS AT THE START OF THE CYCLE
   check_episode_levels(c);
   check_status(c);
-  check_quiet_events(c);
+  check_quiet_events(c, e);
+  check_trim(c, e);
   check_dispatch(c);
-  take_walk_cycle(c);
+  take_walk_cycle(c, e);
   if (c.dispatch_fire && dispatch_.occupied) {
     rows_[dispatch_.expected.row].dispatched = true;
     dispatch_.occupied = false;
@@ -296,28 +352,50 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
   RecoveryPoint chosen;
   const bool recovery = select_point(c, chosen);
   const bool register_free = !c.dispatch_valid || c.dispatch_fire;
-  const bool renamed_now =
-      !next.in_reset && (recovery ? c.events.renamed != 0 : next.dispatch_valid && register_free);
+  const bool renamed_now = !next.in_reset && (recovery ? e.renamed != 0 : next.dispatch_valid && register_free);
   if (renamed_now && !register_free) {
     fail(t, "a group completed renaming while the dispatch register was full");
     return;
   }
-  unsigned renamed = 0;
-  unsigned zero_idioms = 0;
-  unsigned moves = 0;
-  bool snap_taken = false;
-  bool snap_unavailable = false;
-  if (renamed_now) rename(c, renamed, zero_idioms, moves, snap_taken, snap_unavailable);
+  GroupCounts counts;
+  if (renamed_now) rename(c, recovery ? nullptr : &next.dispatch, e.move_eliminated, counts);
   if (failed) return;
   if (!next.in_reset) {
-    const Events& e = c.events;
-    if (e.renamed != renamed || e.zero_idiom != zero_idioms || e.move_eligible != moves ||
-        e.snap_taken != snap_taken || e.snap_unavailable != snap_unavailable) {
+    if (e.renamed != counts.renamed || e.zero_idiom != counts.zero_idioms || e.move_eligible != counts.moves ||
+        e.move_eliminated != counts.eliminated || e.snap_taken != counts.snap_taken ||
+        e.snap_unavailable != counts.snap_unavailable) {
       std::ostringstream text;
-      text << "events of the renamed group: expected renamed " << renamed << " zero_idiom " << zero_idioms
-           << " move_eligible " << moves << " snap_taken " << snap_taken << " snap_unavailable "
-           << snap_unavailable << ", seen " << e.renamed << " " << e.zero_idiom << " " << e.move_eligible
-           << " " << e.snap_taken << " " << e.snap_unavailable;
+      text << "events of the renamed group: expected renamed " << counts.renamed << " zero_idiom "
+           << counts.zero_idioms << " move_eligible " << counts.moves << " move_eliminated " << counts.eliminated
+           << " snap_taken " << counts.snap_taken << " snap_unavailable " << counts.snap_unavailable << ", seen "
+           << e.renamed << " " << e.zero_idiom << " " << e.move_eligible << " " << e.move_eliminated << " "
+           << e.snap_taken << " " << e.snap_unavailable;
+      fail(t, text.str());
+    }
+  }
+
+  // DECLINES
+  // Every eligible move that is not eliminated was declined before or at the
+  // buffer, and each decline is counted once, no later than the cycle its
+  // group completes. A declined group completes in a later cycle.
+  if (cfg_.movelim && !next.in_reset) {
+    if ((e.decline_saturated || e.decline_full) && renamed_now) {
+      fail(t, "a group completed renaming in a cycle in which a share was declined");
+    } else if (e.decline_saturated || e.decline_full) {
+      if (pending_.empty()) {
+        fail(t, "a share was declined with no group waiting to be renamed");
+      } else if (pending_.front().accepted == declined_group_) {
+        fail(t, "a replay was declined again");
+      } else {
+        declined_group_ = pending_.front().accepted;
+      }
+    }
+    declines_open_ += e.predecline_saturated + e.predecline_full + e.decline_saturated + e.decline_full;
+    declines_open_ -= counts.moves - counts.eliminated;
+    if (declines_open_ < 0) {
+      std::ostringstream text;
+      text << -declines_open_ << " eligible moves were renamed without elimination and without a pre-decline or "
+           << "decline event";
       fail(t, text.str());
     }
   }
@@ -334,6 +412,7 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
   if (accepted && next.dispatch_valid && !next.in_reset) {
     fail(next.cycle, "dispatch_valid is high in the cycle after a recovery was accepted");
   }
+  if (accepted) declines_open_ = 0;  // the groups they belonged to are discarded
 
   // DECODE
   if (c.decode_fire) {
@@ -344,6 +423,11 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
     }
     if (!prefix) fail(t, "decode group is not a prefix of valid slots starting at slot 0");
     if (!accepted) pending_.push_back({t, group});
+  }
+  if (pending_.empty() && declines_open_ != 0) {
+    std::ostringstream text;
+    text << declines_open_ << " pre-decline or decline events are left over with no group waiting to be renamed";
+    fail(t, text.str());
   }
 
   // END OF THE CYCLE
@@ -359,14 +443,7 @@ void TlmState::check_reset_cycle(const Cycle& c) {
       c.resolve_fire[1]) {
     fail(c.cycle, "a transfer took place in reset");
   }
-  const Events& e = c.events;
-  if (e.renamed || e.move_eligible || e.move_eliminated || e.zero_idiom || e.predecline_saturated ||
-      e.predecline_full || e.decline_saturated || e.decline_full || e.trim || e.byp_predicted || e.byp_made ||
-      e.byp_declined || e.byp_mismatch || e.snap_taken || e.snap_unavailable || e.walk_cycle ||
-      e.stall_int_regs || e.stall_fp_regs || e.stall_row || e.stall_dispatch || e.stall_recovery ||
-      e.train_dropped) {
-    fail(c.cycle, "an event is raised in reset");
-  }
+  if (any_event(c.events)) fail(c.cycle, "an event is raised in reset");
 }
 
 void TlmState::check_episode_levels(const Cycle& c) {
@@ -393,16 +470,31 @@ void TlmState::check_episode_levels(const Cycle& c) {
       fail(t, text.str());
     }
   } else if (ep.active && ep.exception && t > ep.accept) {
-    if (c.decode_ready) {
-      if (t < ep.accept + 2) {
-        fail(t, "decode_ready is high in the cycle after an exception was accepted");
-      } else {
-        ep.end = t - 1;
-        finish_episode(t);
-      }
-    } else if (t >= ep.accept + 4) {
+    // The copy waits for C1 and C2 to empty, and the share walk follows it.
+    if (ep.copy == kNever && !commit_busy(t)) ep.copy = t;
+    const uint64_t ready = ep.copy == kNever ? kNever : ep.copy + 1 + ep.share_rows;
+    if (c.decode_ready && t != ready) {
       std::ostringstream text;
-      text << "decode_ready is still low four cycles after the exception accepted in cycle " << ep.accept;
+      text << "decode_ready is high after the exception accepted in cycle " << ep.accept << ", expected from cycle ";
+      if (ready == kNever) {
+        text << "after the copy, which waits for the commit pipeline";
+      } else {
+        text << ready << " (copy in " << ep.copy << ", " << ep.share_rows << " rows of shares)";
+      }
+      fail(t, text.str());
+    } else if (c.decode_ready) {
+      if (ep.share_walks != 0 && ep.share_walks != ep.share_rows) {
+        std::ostringstream text;
+        text << "the exception share walk raised walk_cycle " << ep.share_walks << " times for " << ep.share_rows
+             << " rows";
+        fail(t, text.str());
+      }
+      ep.end = t - 1;
+      finish_episode(t);
+    } else if (t >= ready) {
+      std::ostringstream text;
+      text << "decode_ready is still low after the exception accepted in cycle " << ep.accept << ", expected high in "
+           << ready << " (copy in " << ep.copy << ", " << ep.share_rows << " rows of shares)";
       fail(t, text.str());
     }
   }
@@ -426,21 +518,71 @@ void TlmState::check_status(const Cycle& c) {
       fail(t, text.str());
     }
   }
-  auto within_two = [t](uint64_t fired) { return fired != kNever && fired < t && fired + 2 >= t; };
-  const bool busy = within_two(last_commit_) || within_two(last_commit_before_);
+  const bool busy = commit_busy(t);
   if (c.status.commit_busy != busy) {
     fail(t, busy ? "status commit_busy is low with a commit in C1 or C2"
                  : "status commit_busy is high with no commit in C1 or C2");
   }
-  if (c.status.share_used != 0) fail(t, "status share_used is not zero without a sharing buffer");
+
+  // Entries in use. A register with two or more live mappings must have one,
+  // and only a register with an unsquashed share and a live mapping can.
+  if (!cfg_.movelim) {
+    if (c.status.share_used != 0) fail(t, "status share_used is not zero in a build that makes no shares");
+    return;
+  }
+  if (in_progress || t < settle_until_) return;
+  unsigned must = 0;
+  unsigned may = 0;
+  for (int fp = 0; fp < 2; fp++) {
+    for (const RegisterState& r : fp ? fp_regs_ : int_regs_) {
+      must += r.live >= 2;
+      may += r.live >= 1 && r.shares >= 1;
+    }
+  }
+  may = std::min(may, cfg_.share_entries);
+  if (c.status.share_used < must || c.status.share_used > may) {
+    std::ostringstream text;
+    text << "status share_used " << c.status.share_used << " is outside " << must << " to " << may
+         << ", the registers that must and may hold an entry";
+    fail(t, text.str());
+  }
 }
 
-void TlmState::check_quiet_events(const Cycle& c) {
-  const Events& e = c.events;
-  if (e.move_eliminated || e.predecline_saturated || e.predecline_full || e.decline_saturated || e.decline_full ||
-      e.trim || e.byp_predicted || e.byp_made || e.byp_declined || e.train_dropped) {
-    fail(c.cycle, "a sharing or bypass event is raised in a release without sharing or bypass");
+bool TlmState::commit_busy(uint64_t t) const {
+  auto within_two = [t](uint64_t fired) { return fired != kNever && fired < t && fired + 2 >= t; };
+  return within_two(last_commit_) || within_two(last_commit_before_);
+}
+
+// Bypass is not built in this release, and builds without move elimination
+// make no share at all.
+void TlmState::check_quiet_events(const Cycle& c, const Events& e) {
+  if (e.byp_predicted || e.byp_made || e.byp_declined || e.byp_mismatch || e.train_dropped) {
+    fail(c.cycle, "a bypass event is raised in a release without bypass");
   }
+  if (!cfg_.movelim && (e.move_eliminated || e.predecline_saturated || e.predecline_full || e.decline_saturated ||
+                        e.decline_full || e.trim)) {
+    fail(c.cycle, "a sharing event is raised in a build without move elimination");
+  }
+}
+
+// Without bypass a committed overwrite always follows the commit of a sharer,
+// so an entry that can be trimmed also has a committed share.
+void TlmState::check_trim(const Cycle& c, const Events& e) {
+  if (!e.trim || !cfg_.movelim) return;
+  if (c.status.recovering || e.walk_cycle) fail(c.cycle, "trim during a recovery");
+  if (!trim_candidate()) {
+    fail(c.cycle, "trim with no register that has both a committed overwrite and a committed share");
+  }
+}
+
+// Counts are taken early and never lowered by a trim, so this is a bound.
+bool TlmState::trim_candidate() const {
+  for (int fp = 0; fp < 2; fp++) {
+    for (const RegisterState& r : fp ? fp_regs_ : int_regs_) {
+      if (r.live >= 1 && r.shares >= 1 && r.commits >= 1 && r.retires >= 1) return true;
+    }
+  }
+  return false;
 }
 
 void TlmState::check_dispatch(const Cycle& c) {
@@ -496,10 +638,17 @@ void TlmState::check_dispatch(const Cycle& c) {
   }
 }
 
-void TlmState::take_walk_cycle(const Cycle& c) {
-  if (!c.events.walk_cycle) return;
+void TlmState::take_walk_cycle(const Cycle& c, const Events& e) {
+  if (!e.walk_cycle) return;
   const uint64_t t = c.cycle;
   Episode& ep = episode_;
+  // Whether the exception share walk raises walk_cycle is left open, so it may
+  // in its own cycles.
+  if (ep.active && ep.exception && cfg_.movelim && ep.copy != kNever && t >= ep.copy &&
+      t <= ep.copy + ep.share_rows) {
+    ep.share_walks++;
+    return;
+  }
   if (!ep.active || ep.exception || t <= ep.first_accept || t > ep.end) {
     fail(t, "walk_cycle is raised outside a branch or mismatch recovery");
     return;
@@ -513,8 +662,7 @@ void TlmState::take_walk_cycle(const Cycle& c) {
   ep.frontier = std::max(ep.point, key(row.serial, 0));
 }
 
-void TlmState::rename(const Cycle& c, unsigned& renamed, unsigned& zero_idioms, unsigned& moves, bool& snap_taken,
-                      bool& snap_unavailable) {
+void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned eliminated_count, GroupCounts& counts) {
   const uint64_t t = c.cycle;
   if (pending_.empty()) {
     fail(t, "a group completed renaming that was never accepted at decode or was discarded");
@@ -522,49 +670,48 @@ void TlmState::rename(const Cycle& c, unsigned& renamed, unsigned& zero_idioms, 
   }
   const PendingGroup pending = pending_.front();
   pending_.pop_front();
-  if (pending.accepted + 1 > t) {
+  if (pending.accepted + 2 > t) {
     std::ostringstream text;
     text << "group accepted at decode in cycle " << pending.accepted << " completed renaming in cycle " << t
-         << ", with dispatch less than two cycles after decode";
+         << ", less than two cycles later";
     fail(t, text.str());
     return;
   }
-
-  // Resources at the start of the cycle
   if (rows_live() >= cfg_.rob_rows || rows_[next_row_].state != RowState::Free) {
     fail(t, "a group completed renaming with no free row");
     return;
   }
-  unsigned need_int = 0;
-  unsigned need_fp = 0;
-  for (unsigned i = 0; i < cfg_.width; i++) {
-    if (!pending.group.slot[i].valid) break;
-    const UopClass cls = classify(cfg_, pending.group.slot[i].insn);
-    if (cls.rd.valid && !cls.zero_idiom) (cls.rd.fp ? need_fp : need_int)++;
-  }
-  for (int fp = 0; fp < 2; fp++) {
-    const FreeList& fl = list(fp);
-    const unsigned need = fp ? need_fp : need_int;
-    if (need > fl.count()) {
+
+  // A move whose source is p0 is always eliminated and any other move may be.
+  // The dispatched response says which were. A group that is never dispatched
+  // tells only its count, so its other moves are taken as eliminated in slot
+  // order, which the recovery that squashes it undoes whatever the choice.
+  unsigned optional = 0;
+  if (cfg_.movelim && !seen) {
+    std::vector<bool> zero(cfg_.int_arch);
+    for (unsigned a = 0; a < cfg_.int_arch; a++) zero[a] = int_map_[a] == 0;
+    unsigned forced = 0;
+    for (unsigned i = 0; i < cfg_.width && pending.group.slot[i].valid; i++) {
+      const UopClass cls = classify(cfg_, pending.group.slot[i].insn);
+      if (!cls.rd.valid || cls.rd.fp) continue;
+      bool to_zero = cls.zero_idiom;
+      if (cls.move) {
+        const RegRef& source = cls.src[cls.src[0].valid && !cls.src[0].fp && cls.src[0].arch == 0 ? 1 : 0];
+        to_zero = !source.fp && zero[source.arch];
+        forced += to_zero;
+      }
+      zero[cls.rd.arch] = to_zero;
+    }
+    if (eliminated_count < forced) {
       std::ostringstream text;
-      text << "a group needing " << need << (fp ? " FP" : " integer") << " registers completed renaming with "
-           << fl.count() << " on the list";
+      text << "move_eliminated " << eliminated_count << " is below the " << forced
+           << " moves from p0 of the group renamed with a recovery";
       fail(t, text.str());
       return;
     }
-    for (unsigned k = 0; k < need; k++) {
-      if (fl.usable(fl.head + k) > t) {
-        std::ostringstream text;
-        text << (fp ? "FP" : "integer") << " register p" << fl.at(fl.head + k)
-             << " is allocated before cycle " << fl.usable(fl.head + k)
-             << ", four cycles after the commit that released it";
-        fail(t, text.str());
-        return;
-      }
-    }
+    optional = eliminated_count - forced;
   }
 
-  // Slots in program order
   Row& row = rows_[next_row_];
   row = Row{};
   row.state = RowState::Live;
@@ -586,29 +733,82 @@ void TlmState::rename(const Cycle& c, unsigned& renamed, unsigned& zero_idioms, 
     d.payload = u.payload;
     Operand* source[3] = {&d.rs1, &d.rs2, &d.rs3};
     for (unsigned j = 0; j < 3; j++) {
-      const RegRef& reg = u.cls.src[j];
-      if (!reg.valid) continue;
+      const RegRef& ref = u.cls.src[j];
+      if (!ref.valid) continue;
       source[j]->valid = true;
-      source[j]->fp = reg.fp;
-      source[j]->preg = map(reg.fp, reg.arch);
+      source[j]->fp = ref.fp;
+      source[j]->preg = map(ref.fp, ref.arch);
     }
+
+    // Elimination
+    bool eliminated = false;
+    unsigned root = 0;
+    if (cfg_.movelim && u.cls.move) {
+      const bool second = u.cls.src[0].valid && !u.cls.src[0].fp && u.cls.src[0].arch == 0;
+      root = source[second ? 1 : 0]->preg;
+      const bool from_zero = zero_register(u.cls.rd.fp, root);
+      if (seen) {
+        eliminated = seen->slot[i].move_elim;
+        if (from_zero && !eliminated) {
+          std::ostringstream text;
+          text << "row " << out.row << " slot " << i << ": a move whose source is p0 was not eliminated";
+          fail(t, text.str());
+          return;
+        }
+      } else {
+        eliminated = from_zero || optional > 0;
+        if (!from_zero && eliminated) optional--;
+      }
+    }
+
     if (u.cls.rd.valid) {
       unsigned& entry = map(u.cls.rd.fp, u.cls.rd.arch);
       u.old_preg = entry;
-      if (u.cls.zero_idiom) {
+      if (eliminated) {
+        u.new_preg = root;
+        u.share = !zero_register(u.cls.rd.fp, root);
+        if (u.share) {
+          RegisterState& shared = reg(u.cls.rd.fp, root);
+          if (shared.live == 0) fail(t, "model: a move shares a register with no live mapping");
+          shared.live++;
+          shared.shares++;
+          row.shares = true;
+        }
+      } else if (u.cls.zero_idiom) {
         u.new_preg = 0;
       } else {
         FreeList& fl = list(u.cls.rd.fp);
+        if (fl.count() == 0) {
+          std::ostringstream text;
+          text << "a group completed renaming with the " << (u.cls.rd.fp ? "FP" : "integer")
+               << " list unable to cover its registers";
+          fail(t, text.str());
+          return;
+        }
+        if (fl.usable(fl.head) > t) {
+          std::ostringstream text;
+          text << (u.cls.rd.fp ? "FP" : "integer") << " register p" << fl.at(fl.head)
+               << " is allocated before cycle " << fl.usable(fl.head)
+               << ", four cycles after the commit that released it";
+          fail(t, text.str());
+          return;
+        }
         u.alloc = true;
         u.new_preg = fl.at(fl.head);
         fl.head++;
+        RegisterState& fresh = reg(u.cls.rd.fp, u.new_preg);
+        if (fresh.live != 0) fail(t, "model: a register is allocated while a mapping names it");
+        fresh = RegisterState{};
+        fresh.live = 1;
       }
       entry = u.new_preg;
       d.rd = {true, u.cls.rd.fp, u.new_preg};
     }
+    d.move_elim = eliminated;
     d.zero_idiom = u.cls.zero_idiom;
-    zero_idioms += u.cls.zero_idiom;
-    moves += u.cls.move;
+    counts.zero_idioms += u.cls.zero_idiom;
+    counts.moves += u.cls.move;
+    counts.eliminated += eliminated;
 
     if (u.cls.branch && u.low_conf && !snapshot_done) {
       snapshot_done = true;
@@ -621,19 +821,48 @@ void TlmState::rename(const Cycle& c, unsigned& renamed, unsigned& zero_idioms, 
         d.snap_id = id;
         break;
       }
-      snap_taken = u.snap;
-      snap_unavailable = !u.snap;
+      counts.snap_taken = u.snap;
+      counts.snap_unavailable = !u.snap;
     }
   }
   row.renamed = count;
   row.length = count;
-  renamed = count;
+  counts.renamed = count;
   tail_end_ = key(row.serial, count);
   next_row_ = (next_row_ + 1) % cfg_.rob_rows;
+  if (seen) check_mapping_limits(t, row);
 
   dispatch_.occupied = true;
   dispatch_.counted = false;
   dispatch_.expected = out;
+}
+
+// A shared register has at most 2^CounterBits live mappings, and at most
+// ShareEntries registers have more than one.
+void TlmState::check_mapping_limits(uint64_t t, const Row& row) {
+  const unsigned limit = 1u << cfg_.counter_bits;
+  for (unsigned i = 0; i < row.renamed; i++) {
+    const Uop& u = row.uop[i];
+    if (!u.share) continue;
+    const unsigned live = reg(u.cls.rd.fp, u.new_preg).live;
+    if (live > limit) {
+      std::ostringstream text;
+      text << "slot " << i << " shares " << (u.cls.rd.fp ? "FP" : "integer") << " p" << u.new_preg << ", which now has "
+           << live << " live mappings, above " << limit;
+      fail(t, text.str());
+      return;
+    }
+  }
+  unsigned shared = 0;
+  for (int fp = 0; fp < 2; fp++) {
+    for (const RegisterState& r : fp ? fp_regs_ : int_regs_) shared += r.live >= 2;
+  }
+  if (shared > cfg_.share_entries) {
+    std::ostringstream text;
+    text << shared << " registers have more than one live mapping, above the " << cfg_.share_entries
+         << " buffer entries";
+    fail(t, text.str());
+  }
 }
 
 void TlmState::commit(const Cycle& c) {
@@ -657,6 +886,7 @@ void TlmState::commit(const Cycle& c) {
     const Uop& u = row.uop[i];
     if (!u.cls.rd.valid) continue;
     pending.release.push_back({u.cls.rd.fp, u.cls.rd.arch, u.old_preg, u.new_preg, u.alloc});
+    if (u.share) reg(u.cls.rd.fp, u.new_preg).retires++;
   }
   commits_.push_back(pending);
   commit_slot_ += count;
@@ -664,6 +894,7 @@ void TlmState::commit(const Cycle& c) {
     // A cut row keeps its squashed µops for the walk until the recovery ends.
     const bool cut = row.length < row.renamed && episode_.active;
     row.state = cut ? RowState::Squashed : RowState::Free;
+    row.passed = cut;
     commit_row_ = (commit_row_ + 1) % cfg_.rob_rows;
     commit_slot_ = 0;
   }
@@ -674,7 +905,15 @@ void TlmState::apply_releases(uint64_t t) {
     const PendingCommit& pending = commits_.front();
     for (const Release& r : pending.release) {
       FreeList& fl = list(r.fp);
-      if (!(r.old_preg == 0 && !r.fp)) fl.append(r.old_preg, pending.accepted + kReleaseToAlloc);
+      // The register goes back to its list when the commit ends its last live
+      // mapping, in slot order within the commit.
+      if (!zero_register(r.fp, r.old_preg)) {
+        RegisterState& old = reg(r.fp, r.old_preg);
+        if (old.live == 0) fail(t, "model: a commit overwrites a mapping that is not live");
+        old.live--;
+        old.commits++;
+        if (old.live == 0) fl.append(r.old_preg, pending.accepted + kReleaseToAlloc);
+      }
       if (r.alloc) {
         if (fl.at(fl.committed_head) != r.new_preg) fail(t, "model: committed head out of step with the list");
         fl.committed_head++;
@@ -824,6 +1063,15 @@ void TlmState::undo_from(uint64_t t, uint64_t point) {
         FreeList& fl = list(u.cls.rd.fp);
         fl.head--;
         if (fl.at(fl.head) != u.new_preg) fail(t, "model: free-list head out of step with a squashed allocation");
+        RegisterState& undone = reg(u.cls.rd.fp, u.new_preg);
+        if (undone.live != 1) fail(t, "model: a squashed allocation leaves a mapping behind");
+        undone.live = 0;
+      }
+      if (u.share) {
+        RegisterState& shared = reg(u.cls.rd.fp, u.new_preg);
+        if (shared.live < 2 || shared.shares == 0) fail(t, "model: a squashed share was the last mapping");
+        shared.live--;
+        shared.shares--;
       }
     }
   }
@@ -834,6 +1082,7 @@ void TlmState::recover(uint64_t t, unsigned point_row, unsigned keep, bool excep
   const bool fresh = !ep.active;
   const uint64_t point = key(rows_[point_row].serial, keep);
   uint64_t frontier = fresh ? tail_end_ : ep.frontier;
+  const unsigned share_rows = exception && cfg_.movelim ? exception_share_rows() : 0;
 
   if (commit_row_ == point_row && keep == 0 && commit_slot_ > 0) {
     fail(t, "recovery point squashes µops that have already committed");
@@ -854,6 +1103,7 @@ void TlmState::recover(uint64_t t, unsigned point_row, unsigned keep, bool excep
   if (commit_row_ == point_row && commit_slot_ >= keep) {
     cut.state = RowState::Squashed;  // not in flight, but its squashed µops may still be walked
     if (keep > 0) {
+      cut.passed = true;
       commit_row_ = (point_row + 1) % cfg_.rob_rows;
       commit_slot_ = 0;
     }
@@ -882,6 +1132,9 @@ void TlmState::recover(uint64_t t, unsigned point_row, unsigned keep, bool excep
     ep.exception = true;
     ep.walk.clear();
     ep.end = kNever;
+    ep.copy = kNever;
+    ep.share_rows = share_rows;
+    ep.share_walks = 0;
     return;
   }
   uint64_t restore = kNever;
@@ -904,6 +1157,21 @@ void TlmState::recover(uint64_t t, unsigned point_row, unsigned keep, bool excep
   std::sort(walk.begin(), walk.end(), [&](unsigned a, unsigned b) { return rows_[a].serial > rows_[b].serial; });
   ep.walk.assign(walk.begin(), walk.end());
   ep.end = t + 1 + walk.size();
+}
+
+// Rows between the commit position and the row tail whose group eliminated a
+// move onto a register other than p0. Rows a branch walk has undone, or that a
+// restore has cut off, are past the tail.
+unsigned TlmState::exception_share_rows() const {
+  const Episode& ep = episode_;
+  unsigned rows = 0;
+  for (unsigned r = 0; r < cfg_.rob_rows; r++) {
+    const Row& row = rows_[r];
+    if (!row.shares || row.passed) continue;
+    const bool unwalked = ep.active && !ep.exception && std::find(ep.walk.begin(), ep.walk.end(), r) != ep.walk.end();
+    rows += row.state == RowState::Live || (row.state == RowState::Squashed && unwalked);
+  }
+  return rows;
 }
 
 void TlmState::finish_episode(uint64_t t) {
