@@ -23,6 +23,7 @@ std::string preg_name(bool fp, unsigned number) { return (fp ? "fp p" : "int p")
 
 void Checker::reset() {
   const Config& c = options_.config;
+  released_ = {};
   const unsigned arch[2] = {c.int_arch, c.fp_arch};
   const unsigned phys[2] = {c.int_phys, c.fp_phys};
   for (unsigned fp = 0; fp < 2; ++fp) {
@@ -90,16 +91,54 @@ bool Checker::check_operand(const Uop& uop, const char* name, const Operand& ope
   return true;
 }
 
+// An eliminated move takes the register its source reads, and a register
+// never carries more live mappings than the counters can describe.
+bool Checker::check_move(const Uop& uop, uint64_t cycle) {
+  const Decoded& d = uop.decoded;
+  const DispatchSlot& r = uop.rename;
+  if (d.move_source < 0) {
+    report_.fail(cycle, where(uop) + ": move_elim set on a µop that is no eligible move");
+    return false;
+  }
+  if (r.zero_idiom) {
+    report_.fail(cycle, where(uop) + ": move_elim and zero_idiom both set");
+    return false;
+  }
+  const Operand& source = d.move_source == 0 ? r.rs1 : r.rs2;
+  if (r.rd.fp != source.fp || r.rd.preg != source.preg) {
+    report_.fail(cycle, where(uop) + ": eliminated move writes " + preg_name(r.rd.fp, r.rd.preg) +
+                            ", but its source reads " + preg_name(source.fp, source.preg));
+    return false;
+  }
+  if (!r.rd.fp && r.rd.preg == 0) return true;
+  const unsigned limit = 1u << options_.counter_bits;
+  if (live_mappings(r.rd.fp, r.rd.preg) + 1 > limit) {
+    report_.fail(cycle, where(uop) + ": eliminated move gives " + preg_name(r.rd.fp, r.rd.preg) + " " +
+                            std::to_string(live_mappings(r.rd.fp, r.rd.preg) + 1) + " live mappings, more than " +
+                            std::to_string(limit));
+    return false;
+  }
+  if (live_mappings(r.rd.fp, r.rd.preg) == 1 && shared() + 1 > options_.share_entries) {
+    report_.fail(cycle, where(uop) + ": eliminated move shares a " + std::to_string(shared() + 1) +
+                            "th register, more than the buffer has entries");
+    return false;
+  }
+  return true;
+}
+
 void Checker::dispatched(Uop& uop, uint64_t cycle) {
   const Decoded& d = uop.decoded;
   const DispatchSlot& r = uop.rename;
   const Config& c = options_.config;
 
   // FEATURES
-  if (r.move_elim || r.byp_load) {
-    const bool built = r.move_elim ? c.movelim : c.membyp;
-    report_.fail(cycle, where(uop) + (built ? ": eliminated moves and bypassed loads are not modelled by the harness"
-                                            : ": move_elim or byp_load set on a build without the feature"));
+  if (r.byp_load) {
+    report_.fail(cycle, where(uop) + (c.membyp ? ": bypassed loads are not modelled by the harness"
+                                               : ": byp_load set on a build without memory bypass"));
+    return;
+  }
+  if (r.move_elim && !c.movelim) {
+    report_.fail(cycle, where(uop) + ": move_elim set on a build without move elimination");
     return;
   }
   for (unsigned s = 0; s < 3; ++s) {
@@ -120,6 +159,20 @@ void Checker::dispatched(Uop& uop, uint64_t cycle) {
     if (!check_operand(uop, kName[s], *source[s], d.src_valid[s], d.src_fp[s], d.src[s], true, cycle)) return;
   }
 
+  // MOVES
+  if (d.move_source >= 0) {
+    ++moves_dispatched_;
+    const Operand& from = *source[d.move_source];
+    if (c.movelim && !from.fp && from.preg == 0 && !r.move_elim) {
+      report_.fail(cycle, where(uop) + ": move from int p0 is not eliminated");
+      return;
+    }
+  }
+  if (r.move_elim) {
+    if (!check_move(uop, cycle)) return;
+    ++moves_eliminated_;
+  }
+
   // DESTINATION
   if (!check_operand(uop, "rd", r.rd, d.rd_valid, d.rd_fp, d.rd, false, cycle)) return;
   uop.allocates = false;
@@ -128,7 +181,7 @@ void Checker::dispatched(Uop& uop, uint64_t cycle) {
       report_.fail(cycle, where(uop) + ": zero idiom whose destination is not int p0");
       return;
     }
-  } else if (r.rd.valid) {
+  } else if (r.rd.valid && !r.move_elim) {
     const unsigned p = r.rd.preg;
     if (!r.rd.fp && p == 0) {
       report_.fail(cycle, where(uop) + ": int p0 allocated to a µop that is no zero idiom");
@@ -140,10 +193,12 @@ void Checker::dispatched(Uop& uop, uint64_t cycle) {
                               " mapping names it");
       return;
     }
-    ++in_flight_[r.rd.fp][p];
     uop.allocates = true;
   }
-  if (d.rd_valid) writers_[d.rd_fp][d.rd].push_back({uop.seq, r.rd.preg, uop.allocates});
+  if (!d.rd_valid) return;
+  const bool tracked = r.rd.fp || r.rd.preg != 0;
+  if (tracked) ++in_flight_[r.rd.fp][r.rd.preg];
+  writers_[d.rd_fp][d.rd].push_back({uop.seq, r.rd.preg, tracked});
 }
 
 void Checker::committed(const Uop& uop, uint64_t cycle) {
@@ -175,6 +230,8 @@ void Checker::committed(const Uop& uop, uint64_t cycle) {
   }
 
   // ARCHITECTURAL MAP
+  // The old mapping ends here. A register whose last live mapping it was is
+  // counted as released, for the harness's free-count check.
   if (!d.rd_valid) return;
   auto& writers = writers_[d.rd_fp][d.rd];
   if (writers.empty() || writers.front().seq != uop.seq) {
@@ -184,13 +241,15 @@ void Checker::committed(const Uop& uop, uint64_t cycle) {
   const Writer writer = writers.front();
   writers.pop_front();
   unsigned& mapped = committed_map_[d.rd_fp][d.rd];
-  --committed_count_[d.rd_fp][mapped];
+  const unsigned old = mapped;
+  --committed_count_[d.rd_fp][old];
   mapped = writer.preg;
   ++committed_count_[d.rd_fp][mapped];
-  if (writer.allocates) --in_flight_[d.rd_fp][mapped];
-  if ((d.rd_fp || mapped != 0) && committed_count_[d.rd_fp][mapped] > 1) {
+  if (writer.tracked) --in_flight_[d.rd_fp][mapped];
+  if ((d.rd_fp || old != 0) && live_mappings(d.rd_fp, old) == 0) ++released_[d.rd_fp];
+  if (!options_.config.movelim && (d.rd_fp || mapped != 0) && committed_count_[d.rd_fp][mapped] > 1) {
     report_.fail(cycle, where(uop) + ": " + preg_name(d.rd_fp, mapped) +
-                            " is named twice by the committed mappings");
+                            " is named twice by the committed mappings in a build without sharing");
   }
 }
 
@@ -198,8 +257,18 @@ void Checker::squashed(const Uop& uop) {
   if (!uop.dispatched || !uop.decoded.rd_valid) return;
   auto& writers = writers_[uop.decoded.rd_fp][uop.decoded.rd];
   if (writers.empty() || writers.back().seq != uop.seq) return;
-  if (writers.back().allocates) --in_flight_[uop.decoded.rd_fp][writers.back().preg];
+  if (writers.back().tracked) --in_flight_[uop.decoded.rd_fp][writers.back().preg];
   writers.pop_back();
+}
+
+unsigned Checker::shared() const {
+  unsigned count = 0;
+  for (unsigned fp = 0; fp < 2; ++fp) {
+    for (unsigned p = fp ? 0 : 1; p < in_flight_[fp].size(); ++p) {
+      if (live_mappings(fp, p) > 1) ++count;
+    }
+  }
+  return count;
 }
 
 void Checker::check_status(const Status& status, unsigned rows_in_rob, bool quiescent, uint64_t cycle) {
@@ -216,6 +285,17 @@ void Checker::check_status(const Status& status, unsigned rows_in_rob, bool quie
   } else if (status.rows_used > c.rob_rows || status.rows_used < rows_in_rob ||
              (quiescent && status.rows_used != rows_in_rob)) {
     text << "status rows_used " << status.rows_used << ", but the ROB holds " << rows_in_rob << " rows";
+  } else if (!c.movelim && !c.membyp && status.share_used != 0) {
+    text << "status share_used " << status.share_used << " in a build without a sharing buffer";
+  } else if (status.share_used > options_.share_entries) {
+    text << "status share_used " << status.share_used << ", more than the " << options_.share_entries
+         << " entries of the buffer";
+  } else if (status.share_used < shared()) {
+    // A register with two live mappings must hold an entry. The harness
+    // learns of a share at dispatch, after its entry is made, and drops a
+    // mapping at commit acceptance, before the entry sees it.
+    text << "status share_used " << status.share_used << ", but " << shared()
+         << " registers have more than one live mapping";
   } else {
     return;
   }
@@ -228,9 +308,11 @@ void Checker::check_drained(const Status& status, uint64_t cycle) {
   const unsigned int_full = c.int_phys - 1 - (c.int_arch - 1);
   const unsigned fp_full = c.fp_phys - c.fp_arch;
   std::ostringstream text;
-  if (status.int_free != int_full || status.fp_free != fp_full || status.rows_used != 0) {
+  if (status.int_free != int_full || status.fp_free != fp_full || status.rows_used != 0 ||
+      status.share_used != 0) {
     text << "after the drain int_free " << status.int_free << " fp_free " << status.fp_free << " rows_used "
-         << status.rows_used << ", expected " << int_full << " " << fp_full << " 0";
+         << status.rows_used << " share_used " << status.share_used << ", expected " << int_full << " " << fp_full
+         << " 0 0";
   } else if (live(false) != c.int_arch - 1 || live(true) != c.fp_arch) {
     text << "after the drain the committed mappings name " << live(false) << " integer and " << live(true)
          << " FP registers";

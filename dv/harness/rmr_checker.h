@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <string>
@@ -16,8 +17,8 @@ class RegisterFile;
 class Report;
 
 // Checks that need no timing: every renamed operand against the mappings
-// the harness tracks, the allocation rule, committed values against the
-// reference, and the free-list counts at the ports.
+// the harness tracks, the allocation and sharing rules, committed values
+// against the reference, and the free-list and buffer counts at the ports.
 class Checker {
  public:
   Checker(const Options& options, const Path& path, RegisterFile& registers, Report& report)
@@ -33,6 +34,21 @@ class Checker {
   // Registers the harness knows to be in use (committed or in-flight mappings).
   unsigned live(bool fp) const;
 
+  // Registers of both classes with more than one live mapping.
+  unsigned shared() const;
+
+  // Registers of each class whose last live mapping was ended by the
+  // commits since the last call.
+  std::array<unsigned, 2> take_released() {
+    const std::array<unsigned, 2> released = released_;
+    released_ = {};
+    return released;
+  }
+
+  // Eligible moves among the dispatched µops, and those eliminated.
+  uint64_t moves_dispatched() const { return moves_dispatched_; }
+  uint64_t moves_eliminated() const { return moves_eliminated_; }
+
   // Bounds that hold in every cycle, and equalities when nothing is in motion.
   void check_status(const Status& status, unsigned rows_in_rob, bool quiescent, uint64_t cycle);
   void check_drained(const Status& status, uint64_t cycle);
@@ -43,9 +59,11 @@ class Checker {
   struct Writer {
     uint64_t seq;
     unsigned preg;
-    bool allocates;
+    bool tracked;  // names a register other than int p0
   };
 
+  bool check_move(const Uop& uop, uint64_t cycle);
+  unsigned live_mappings(bool fp, unsigned preg) const { return in_flight_[fp][preg] + committed_count_[fp][preg]; }
   bool check_operand(const Uop& uop, const char* name, const Operand& operand, bool valid, bool fp,
                      unsigned arch, bool source, uint64_t cycle);
   unsigned mapping(bool fp, unsigned arch) const;
@@ -58,9 +76,12 @@ class Checker {
 
   std::vector<unsigned> committed_map_[2];            // per class, architectural to physical
   std::vector<std::deque<Writer>> writers_[2];        // in-flight writers per architectural register
-  std::vector<unsigned> in_flight_[2];                // in-flight allocations per physical register
+  std::vector<unsigned> in_flight_[2];                // in-flight mappings per physical register
   std::vector<unsigned> committed_count_[2];          // committed mappings per physical register
   uint64_t writes_checked_ = 0;
+  std::array<unsigned, 2> released_{};
+  uint64_t moves_dispatched_ = 0;
+  uint64_t moves_eliminated_ = 0;
 };
 
 }  // namespace rmr

@@ -138,12 +138,49 @@ bool branch_taken(unsigned funct3, uint64_t a, uint64_t b) {
   }
 }
 
-// OP-FP, double precision only
+// Moves as the specification lists them. A source of x0 makes a zero idiom
+// instead, and fsgnj.s is no move.
+int move_source(const Decoded& d, uint32_t insn) {
+  if (!d.rd_valid) return -1;
+  const unsigned opcode = bits(insn, 6, 0);
+  const unsigned funct3 = bits(insn, 14, 12);
+  const unsigned funct7 = bits(insn, 31, 25);
+  const unsigned rs1 = bits(insn, 19, 15);
+  const unsigned rs2 = bits(insn, 24, 20);
+  if (opcode == 0x13 && funct3 == 0 && (insn >> 20) == 0) return rs1 != 0 ? 0 : -1;
+  if (opcode == 0x33 && funct7 == 0 && (funct3 == 0 || funct3 == 6)) {
+    if (rs1 != 0 && rs2 == 0) return 0;
+    if (rs1 == 0 && rs2 != 0) return 1;
+    return -1;
+  }
+  if (opcode == 0x53 && funct7 == 0x11 && funct3 == 0 && rs1 == rs2) return 0;
+  return -1;
+}
+
+// Single-precision sign injection. An input that is not NaN-boxed reads as
+// the canonical NaN.
+uint64_t sign_inject_single(uint64_t a, uint64_t b, unsigned funct3) {
+  auto unbox = [](uint64_t value) -> uint32_t {
+    return (value >> 32) == 0xffffffffu ? static_cast<uint32_t>(value) : 0x7fc00000u;
+  };
+  const uint32_t x = unbox(a);
+  const uint32_t y = unbox(b);
+  const uint32_t sign = funct3 == 0 ? (y & 0x80000000u) : funct3 == 1 ? (~y & 0x80000000u) : ((x ^ y) & 0x80000000u);
+  return 0xffffffff00000000ull | (x & 0x7fffffffu) | sign;
+}
+
+// OP-FP, double precision and single-precision sign injection only
 bool decode_op_fp(Decoded& d, uint32_t insn) {
   const unsigned funct5 = bits(insn, 31, 27);
   const unsigned fmt = bits(insn, 26, 25);
   const unsigned rs2 = bits(insn, 24, 20);
   const unsigned funct3 = bits(insn, 14, 12);
+  if (fmt == 0 && funct5 == 0x04 && funct3 <= 2) {
+    set_rd(d, insn, true);
+    set_src(d, 0, insn, true);
+    set_src(d, 1, insn, true);
+    return true;
+  }
   if (fmt != 1) return false;
   switch (funct5) {
     case 0x00: case 0x01: case 0x02: case 0x03:
@@ -209,7 +246,8 @@ uint64_t execute_op_fp(uint32_t insn, const std::array<uint64_t, 3>& s, unsigned
     case 0x01: return Fpu::sub(s[0], s[1]);
     case 0x02: return Fpu::mul(s[0], s[1]);
     case 0x03: return Fpu::div(s[0], s[1]);
-    case 0x04: return Fpu::sign_inject(s[0], s[1], funct3);
+    case 0x04:
+      return bits(insn, 26, 25) == 0 ? sign_inject_single(s[0], s[1], funct3) : Fpu::sign_inject(s[0], s[1], funct3);
     case 0x05: return funct3 == 0 ? Fpu::min(s[0], s[1]) : Fpu::max(s[0], s[1]);
     case 0x0b: return Fpu::sqrt(s[0]);
     case 0x14: return Fpu::compare(s[0], s[1], funct3);
@@ -343,6 +381,7 @@ Decoded Executor::decode(uint32_t insn) {
       break;
   }
   if (!d.supported()) return Decoded{};
+  d.move_source = move_source(d, insn);
   return d;
 }
 

@@ -37,6 +37,7 @@ struct Decoded {
   bool jump = false;    // jal or jalr
   unsigned mem_size = 0;
   bool mem_signed = false;
+  int move_source = -1;  // source index of an eligible move, -1 for any other µop
 
   bool supported() const { return kind != InsnKind::Unsupported; }
   bool load() const { return kind == InsnKind::Load || kind == InsnKind::FpLoad; }

@@ -1,6 +1,7 @@
 #include "rmr_harness.h"
 
 #include <iostream>
+#include <sstream>
 
 #include "rmr_insn_generator.h"
 #include "rmr_random_program.h"
@@ -80,6 +81,7 @@ void Harness::append_drain() {
 }
 
 void Harness::reset_models() {
+  past_.clear();
   uops_.clear();
   memory_.clear();
   if (have_elf_) elf_.load_into(memory_);
@@ -120,6 +122,9 @@ void Harness::check_levels(const Cycle& cycle) {
   if (c == release_cycle_ + 1 && !levels.decode) {
     report_.fail(c, "decode_ready_o is low in the first cycle after reset");
   }
+  if (c == release_cycle_ && any_event(cycle.events)) {
+    report_.fail(c, "an event is raised in the first cycle after reset");
+  }
   if (c > release_cycle_ && (!levels.commit || !levels.flush || !levels.resolve[0] || !levels.resolve[1])) {
     report_.fail(c, "commit, resolve or flush ready is low outside reset");
   }
@@ -127,6 +132,46 @@ void Harness::check_levels(const Cycle& cycle) {
     report_.fail(c, "dispatch_valid_o is high with no group accepted at decode");
   }
   if (c > release_cycle_) checker_.check_status(cycle.status, rob_.rows(), quiescent(cycle), c);
+  check_free_counts(cycle);
+}
+
+// Away from recoveries each list changes only by the registers that the
+// group completing renaming takes and those that commits release. A group
+// completes in the cycle before its response first shows, and a commit
+// accepted in cycle t puts its releases on the list from t + 3, so a
+// release that comes late, early or never shows here.
+void Harness::check_free_counts(const Cycle& cycle) {
+  const uint64_t c = cycle.cycle;
+  if (past_.size() < 3 || cycle.in_reset || cycle.status.recovering) return;
+  const Past& previous = past_[past_.size() - 1];
+  const Past& commit = past_[past_.size() - 3];
+  if (previous.cycle + 1 != c || commit.cycle + 3 != c || commit.cycle <= release_cycle_) return;
+  for (size_t i = past_.size() - 3; i < past_.size(); ++i) {
+    if (past_[i].recovery) return;
+  }
+  if (previous.status.recovering) return;
+
+  std::array<unsigned, 2> taken{};
+  const bool new_group = cycle.dispatch_valid && (!previous.dispatch_valid || previous.dispatch_fire);
+  if (new_group) {
+    for (unsigned i = 0; i < options_.config.width; ++i) {
+      const DispatchSlot& slot = cycle.dispatch.slot[i];
+      if (slot.valid && slot.rd.valid && !slot.zero_idiom && !slot.move_elim) ++taken[slot.rd.fp];
+    }
+  }
+  const unsigned before[2] = {previous.status.int_free, previous.status.fp_free};
+  const unsigned now[2] = {cycle.status.int_free, cycle.status.fp_free};
+  for (unsigned fp = 0; fp < 2; ++fp) {
+    const int64_t expected = static_cast<int64_t>(before[fp]) - taken[fp] + commit.released[fp];
+    if (static_cast<int64_t>(now[fp]) == expected) continue;
+    std::ostringstream text;
+    text << "status " << (fp ? "fp_free " : "int_free ") << now[fp] << ", expected " << expected << ": "
+         << before[fp] << " a cycle before, " << taken[fp] << " taken by the group completing then, "
+         << commit.released[fp] << " whose last live mapping ended by the commit of cycle " << commit.cycle;
+    report_.fail(c, text.str());
+    return;
+  }
+  ++free_counts_checked_;
 }
 
 // Requests of every kind while reset is low, none of which may be taken.
@@ -211,6 +256,8 @@ void Harness::step() {
 void Harness::update(const Cycle& cycle) {
   const uint64_t c = cycle.cycle;
   if (draining_ && quiescent(cycle)) {
+    // Trims may still be emptying the buffer, one entry a cycle.
+    if (cycle.status.share_used != 0 && c < drain_start_ + kSettleCycles / 2) return;
     checker_.check_drained(cycle.status, c);
     done_ = true;
     return;
@@ -230,11 +277,20 @@ void Harness::update(const Cycle& cycle) {
 
   // RESOLVE, COMMIT, RECOVERY
   const std::optional<Recovery> recovery = rob_.resolve_and_flush(cycle);
+  Past past;
+  past.cycle = c;
+  past.status = cycle.status;
+  past.dispatch_valid = cycle.dispatch_valid;
+  past.dispatch_fire = cycle.dispatch_fire;
+  past.recovery = recovery.has_value();
   if (cycle.commit_fire) {
     rob_.commit(c);
     last_commit_cycle_ = c;
     stats_.count("uops_committed", cycle.commit.count);
   }
+  past.released = checker_.take_released();
+  past_.push_back(past);
+  if (past_.size() > 3) past_.pop_front();
   if (recovery) {
     stats_.recovery_accepted(c, *recovery, cycle.status.recovering);
     rob_.squash(recovery->first_squashed, c);
@@ -243,6 +299,30 @@ void Harness::update(const Cycle& cycle) {
   }
 
   scheduler_.tick(c);
+}
+
+// Without recoveries or resets every renamed group is dispatched, so the
+// event totals must equal what dispatch showed.
+void Harness::check_event_totals() {
+  const char* const kRecoveries[] = {"exceptions", "mismatch_flushes", "mispredicts_checkpointed",
+                                     "mispredicts_walked", "resets"};
+  for (const char* name : kRecoveries) {
+    if (stats_.value(name) != 0) return;
+  }
+  std::ostringstream text;
+  if (stats_.value("event_renamed") != stats_.value("uops_dispatched")) {
+    text << "renamed events total " << stats_.value("event_renamed") << ", but " << stats_.value("uops_dispatched")
+         << " µops were dispatched";
+  } else if (stats_.value("moves_eligible") != checker_.moves_dispatched()) {
+    text << "move_eligible events total " << stats_.value("moves_eligible") << ", but "
+         << checker_.moves_dispatched() << " eligible moves were dispatched";
+  } else if (stats_.value("moves_eliminated") != checker_.moves_eliminated()) {
+    text << "move_eliminated events total " << stats_.value("moves_eliminated") << ", but "
+         << checker_.moves_eliminated() << " moves were dispatched with move_elim";
+  } else {
+    return;
+  }
+  report_.fail(cycle_, text.str());
 }
 
 void Harness::trace(const Cycle& cycle) const {
@@ -300,11 +380,16 @@ int Harness::run() {
   stats_.count("flushes_full_rob", rob_.flushes_full());
   stats_.count("head_flushes_full_rob", rob_.head_flushes_full());
   stats_.count("tlm_groups_checked", tlm_.groups_checked());
-  stats_.print(std::cout);
+  stats_.count("free_counts_checked", free_counts_checked_);
+  stats_.count("moves_dispatched", checker_.moves_dispatched());
+  stats_.count("moves_dispatched_eliminated", checker_.moves_eliminated());
+  stats_.print(std::cout, options_);
+  stats_.print_targets(std::cout, options_);
 
   if (!report_.failed() && tlm_.groups_checked() == 0) {
     report_.fail(cycle_, "the reference model checked no group");
   }
+  if (!report_.failed()) check_event_totals();
   if (!report_.failed()) {
     const std::string missed = stats_.missed_targets(options_);
     if (!missed.empty()) report_.fail(cycle_, "target missed: " + missed);

@@ -1,6 +1,8 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
+#include <deque>
 #include <memory>
 #include <string>
 
@@ -42,7 +44,19 @@ class Harness {
   void check_levels(const Cycle& cycle);
   void update(const Cycle& cycle);
   bool quiescent(const Cycle& cycle) const;
+  void check_free_counts(const Cycle& cycle);
+  void check_event_totals();
   void trace(const Cycle& cycle) const;
+
+  // What the free-count check needs of the last cycles.
+  struct Past {
+    uint64_t cycle = 0;
+    Status status;
+    bool dispatch_valid = false;
+    bool dispatch_fire = false;
+    bool recovery = false;                // a recovery was accepted
+    std::array<unsigned, 2> released{};   // by the commit accepted in the cycle
+  };
 
   const Options& options_;
   Random random_;
@@ -62,6 +76,8 @@ class Harness {
   Dut dut_;
   Tlm tlm_;
 
+  std::deque<Past> past_;
+  uint64_t free_counts_checked_ = 0;
   uint64_t cycle_ = 0;
   unsigned reset_remaining_ = 0;
   unsigned resets_done_ = 0;

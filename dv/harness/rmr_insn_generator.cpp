@@ -92,23 +92,42 @@ uint32_t InsnGenerator::integer_op(Random& random) const {
   }
 }
 
+unsigned InsnGenerator::move_source(Random& random) const {
+  const unsigned roll = static_cast<unsigned>(random.below(10));
+  if (roll < 4 && last_move_ != 0) return last_move_;
+  if (roll < 6 && last_zero_ != 0) return last_zero_;
+  return int_reg(random);
+}
+
 // Moves, zero idioms and x0 destinations, which the decoder singles out.
-uint32_t InsnGenerator::idiom(Random& random) const {
+uint32_t InsnGenerator::idiom(Random& random) {
   const unsigned rd = int_reg(random);
-  const unsigned rs = int_reg(random);
-  switch (random.below(9)) {
-    case 0: return i_type(0, rs, 0, rd, kOpImm);              // addi rd, rs, 0
-    case 1: return r_type(0, 0, rs, 0, rd, kOp);              // add rd, rs, x0
-    case 2: return r_type(0, rs, 0, 6, rd, kOp);              // or rd, x0, rs
-    case 3: return r_type(0, rs, rs, 4, rd, kOp);             // xor rd, rs, rs
-    case 4: return r_type(0x20, rs, rs, 0, rd, kOp32);        // subw rd, rs, rs
-    case 5: return i_type(0, 0, 7, rd, kOpImm);               // andi rd, x0, 0
-    case 6: return u_type(0, rd, 0x37);                       // lui rd, 0
-    case 7: {
-      const unsigned fd = fp_reg(random);
-      const unsigned fs = fp_reg(random);
-      return r_type(0x11, fs, fs, 0, fd, kOpFp);              // fsgnj.d fd, fs, fs
+  const unsigned rs = move_source(random);
+  const unsigned roll = static_cast<unsigned>(random.below(16));
+  if (roll < 6) {
+    if (rd != 0 && rs != 0) last_move_ = rd;
+    switch (roll) {
+      case 1: return r_type(0, 0, rs, 0, rd, kOp);            // add rd, rs, x0
+      case 2: return r_type(0, rs, 0, 0, rd, kOp);            // add rd, x0, rs
+      case 3: return r_type(0, rs, 0, 6, rd, kOp);            // or rd, x0, rs
+      case 4: return r_type(0, 0, rs, 6, rd, kOp);            // or rd, rs, x0
+      default: return i_type(0, rs, 0, rd, kOpImm);           // addi rd, rs, 0
     }
+  }
+  if (roll < 9) {
+    const unsigned fd = fp_reg(random);
+    const unsigned fs = random.chance(0.4) ? last_fp_move_ : fp_reg(random);
+    if (roll == 8) return r_type(0x10, fs, fs, 0, fd, kOpFp);  // fsgnj.s fd, fs, fs, no move
+    last_fp_move_ = fd;
+    return r_type(0x11, fs, fs, 0, fd, kOpFp);                 // fsgnj.d fd, fs, fs
+  }
+  if (rd != 0 && roll < 14) last_zero_ = rd;
+  switch (roll) {
+    case 9: return r_type(0, rs, rs, 4, rd, kOp);              // xor rd, rs, rs
+    case 10: return r_type(0x20, rs, rs, 0, rd, kOp32);        // subw rd, rs, rs
+    case 11: return i_type(0, 0, 7, rd, kOpImm);               // andi rd, x0, 0
+    case 12: return u_type(0, rd, 0x37);                       // lui rd, 0
+    case 13: return i_type(0, 0, 0, rd, kOpImm);               // addi rd, x0, 0
     default: return i_type(static_cast<int32_t>(random.below(64)), rs, 0, 0, kOpImm);  // addi x0, rs, imm
   }
 }
@@ -162,9 +181,9 @@ uint32_t InsnGenerator::memory_op(Random& random, bool store) const {
   return i_type(imm, base, funct3, rd, fp ? 0x07 : 0x03);
 }
 
-uint32_t InsnGenerator::next(Random& random, const Mix& mix) const {
+uint32_t InsnGenerator::next(Random& random, const Mix& mix) {
   const unsigned roll = static_cast<unsigned>(random.below(100));
-  if (roll < 40) return integer_op(random);
+  if (roll < 32) return integer_op(random);
   if (roll < 50) return idiom(random);
   if (roll < 65) return fp_op(random);
   if (roll < 75) {

@@ -8,6 +8,8 @@ namespace rmr {
 
 // Random legal instructions of the executed subset, on the registers that the
 // build has. Loads and stores addressed from x0 fall in [0, kScratchBytes).
+// Moves often read the destination of the last move or zero idiom, so the
+// stream holds move chains and moves from registers mapped to int p0.
 class InsnGenerator {
  public:
   static constexpr unsigned kScratchBytes = 2048;
@@ -19,7 +21,7 @@ class InsnGenerator {
 
   InsnGenerator(unsigned int_regs, unsigned fp_regs) : int_regs_(int_regs), fp_regs_(fp_regs) {}
 
-  uint32_t next(Random& random, const Mix& mix) const;
+  uint32_t next(Random& random, const Mix& mix);
 
   // ENCODERS
   static uint32_t r_type(unsigned funct7, unsigned rs2, unsigned rs1, unsigned funct3, unsigned rd, unsigned opcode);
@@ -34,12 +36,16 @@ class InsnGenerator {
   unsigned int_reg(Random& random) const { return static_cast<unsigned>(random.below(int_regs_)); }
   unsigned fp_reg(Random& random) const { return static_cast<unsigned>(random.below(fp_regs_)); }
   uint32_t integer_op(Random& random) const;
-  uint32_t idiom(Random& random) const;
+  uint32_t idiom(Random& random);
+  unsigned move_source(Random& random) const;
   uint32_t fp_op(Random& random) const;
   uint32_t memory_op(Random& random, bool store) const;
 
   unsigned int_regs_;
   unsigned fp_regs_;
+  unsigned last_move_ = 0;     // integer destination of the last move
+  unsigned last_zero_ = 0;     // destination of the last zero idiom
+  unsigned last_fp_move_ = 0;
 };
 
 }  // namespace rmr

@@ -9,9 +9,10 @@ namespace rmr {
 namespace {
 
 // Sizes of the builds in the package.
-bool build_config(const std::string& name, Config* config, unsigned* payload_bits) {
+bool build_config(const std::string& name, Config* config, unsigned* payload_bits, unsigned* share_entries) {
   Config c;
   *payload_bits = 16;
+  *share_entries = 32;
   if (name == "default") {
     c.movelim = true;
     c.membyp = true;
@@ -30,6 +31,7 @@ bool build_config(const std::string& name, Config* config, unsigned* payload_bit
     c.snapshots = 2;
     c.movelim = true;
     *payload_bits = 2;
+    *share_entries = 4;
   } else {
     return false;
   }
@@ -120,6 +122,11 @@ bool Options::parse(int argc, char** argv, std::string* error) {
          target_recovery = static_cast<int>(value);
          return true;
        }},
+      {"--target-moves-eliminated", unsigned_field(&target_moves_eliminated)},
+      {"--target-move-elim",
+       [this](const std::string& text) {
+         return parse_number(text, &target_move_elim) && target_move_elim >= 0 && target_move_elim <= 100;
+       }},
   };
 
   for (int i = 1; i < argc; ++i) {
@@ -144,8 +151,12 @@ bool Options::parse(int argc, char** argv, std::string* error) {
     }
   }
 
-  if (!build_config(build, &config, &payload_bits)) {
+  if (!build_config(build, &config, &payload_bits, &share_entries)) {
     *error = "unknown build " + build;
+    return false;
+  }
+  if ((target_move_elim >= 0 || target_moves_eliminated > 0) && !config.movelim) {
+    *error = "move targets need a build with move elimination";
     return false;
   }
   if (mode != Mode::Random && (elf.empty() || log.empty())) {

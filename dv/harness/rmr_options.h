@@ -49,10 +49,14 @@ struct Options {
   // TARGETS, checked when given
   double target_upc = 0.0;
   int target_recovery = -1;
+  double target_move_elim = -1.0;  // percent of eligible moves eliminated
+  uint64_t target_moves_eliminated = 0;
 
   // Derived from the build
   Config config;
   unsigned payload_bits = 16;
+  unsigned share_entries = 32;
+  unsigned counter_bits = 3;
 
   // Parses the command line. Arguments starting with '+' belong to the
   // simulator and are skipped.

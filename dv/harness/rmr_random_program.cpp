@@ -10,7 +10,7 @@
 namespace rmr {
 
 Path RandomProgram::generate(Random& random, unsigned length, unsigned int_regs, unsigned fp_regs) {
-  const InsnGenerator generator(int_regs, fp_regs);
+  InsnGenerator generator(int_regs, fp_regs);
   InsnGenerator::Mix mix;
   mix.stores = true;
   mix.jumps = true;

@@ -31,6 +31,14 @@ void Scheduler::reset() {
 }
 
 void Scheduler::dispatched(Uop& uop) {
+  // An eliminated move completes at dispatch. Its destination register is
+  // its source's, which its producer writes, so it is neither marked busy
+  // nor written here.
+  if (uop.rename.move_elim) {
+    uop.state = Uop::State::Done;
+    uop.done_cycle = uop.dispatch_cycle + 1;
+    return;
+  }
   uop.state = Uop::State::Waiting;
   waiting_.insert(uop.seq);
   if (uop.rename.rd.valid) registers_.set_ready(uop.rename.rd.fp, uop.rename.rd.preg, false);

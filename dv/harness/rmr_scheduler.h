@@ -16,6 +16,7 @@ class Report;
 
 // Issues dispatched µops out of order once their source registers are
 // ready, executes them on real values and writes the register file.
+// Eliminated moves are not executed.
 class Scheduler {
  public:
   Scheduler(const Options& options, UopTable& uops, RegisterFile& registers, LoadStoreUnit& lsu,

@@ -25,6 +25,8 @@ const std::set<std::string> kFigures = {
     "mismatch_flushes",
     "mispredicts_checkpointed",
     "mispredicts_walked",
+    "moves_eligible",
+    "moves_eliminated",
     "resets",
     "uops_committed",
     "uops_dispatched",
@@ -42,12 +44,24 @@ uint64_t largest(const std::vector<uint64_t>& samples) {
 
 }  // namespace
 
+// The events at the port in cycle n are the counts of cycle n - 1.
 void Stats::cycle(const Cycle& cycle, bool throughput) {
   const Events& e = cycle.events;
   if (e.walk_cycle) {
     count("walk_cycles");
-    if (pending_.active && cycle.cycle > pending_.accepted) ++pending_.walk_cycles;
+    // A walk shown in the cycle after an acceptance still belongs to the
+    // recovery that the acceptance retargets.
+    if (pending_.active && cycle.cycle > pending_.accepted + 1) ++pending_.walk_cycles;
   }
+  if (e.renamed) count("event_renamed", e.renamed);
+  if (e.zero_idiom) count("event_zero_idiom", e.zero_idiom);
+  if (e.move_eligible) count("moves_eligible", e.move_eligible);
+  if (e.move_eliminated) count("moves_eliminated", e.move_eliminated);
+  if (e.predecline_saturated) count("predecline_saturated", e.predecline_saturated);
+  if (e.predecline_full) count("predecline_full", e.predecline_full);
+  if (e.decline_saturated) count("decline_saturated", e.decline_saturated);
+  if (e.decline_full) count("decline_full", e.decline_full);
+  if (e.trim) count("trims");
   if (e.snap_taken) count("snapshots_taken");
   if (e.snap_unavailable) count("snapshots_unavailable");
   if (e.stall_recovery) count("stall_recovery_cycles");
@@ -106,13 +120,24 @@ bool Stats::throughput_window(uint64_t* renamed, uint64_t* cycles) const {
   return true;
 }
 
-void Stats::print(std::ostream& out) const {
+bool Stats::move_share(double* percent) const {
+  const uint64_t eligible = value("moves_eligible");
+  if (eligible == 0) return false;
+  *percent = 100.0 * static_cast<double>(value("moves_eliminated")) / static_cast<double>(eligible);
+  return true;
+}
+
+void Stats::print(std::ostream& out, const Options& options) const {
   uint64_t renamed = 0;
   uint64_t cycles = 0;
   if (throughput_window(&renamed, &cycles)) {
     out << "FIGURE rename_upc " << std::fixed << std::setprecision(3)
         << static_cast<double>(renamed) / static_cast<double>(cycles) << "\n";
     out << "count rename_window_cycles " << cycles << "\n";
+  }
+  double percent = 0.0;
+  if (options.config.movelim && move_share(&percent)) {
+    out << "FIGURE move_elim_percent " << std::fixed << std::setprecision(2) << percent << "\n";
   }
   if (!checkpointed_.empty()) {
     out << "FIGURE recovery_checkpointed_max " << largest(checkpointed_) << "\n";
@@ -129,30 +154,101 @@ void Stats::print(std::ostream& out) const {
   }
 }
 
-std::string Stats::missed_targets(const Options& options) const {
-  std::ostringstream text;
+std::vector<Stats::Target> Stats::targets(const Options& options) const {
+  std::vector<Target> list;
+  auto fixed = [](double value, int digits) {
+    std::ostringstream text;
+    text << std::fixed << std::setprecision(digits) << value;
+    return text.str();
+  };
+
+  // THROUGHPUT
   if (options.target_upc > 0) {
+    Target target{"rename_upc", "none", ">=", fixed(options.target_upc, 3), false, ""};
     uint64_t renamed = 0;
     uint64_t cycles = 0;
     if (!throughput_window(&renamed, &cycles)) {
-      text << "throughput not measurable: fewer than " << kWindowMinimum << " cycles of steady renaming";
-    } else if (static_cast<double>(renamed) < options.target_upc * static_cast<double>(cycles)) {
-      text << "renamed " << renamed << " µops in " << cycles << " cycles, below the target of "
-           << options.target_upc << " a cycle";
+      target.detail = "throughput not measurable: fewer than " + std::to_string(kWindowMinimum) +
+                      " cycles of steady renaming";
+    } else {
+      target.measured = fixed(static_cast<double>(renamed) / static_cast<double>(cycles), 3);
+      target.met = static_cast<double>(renamed) >= options.target_upc * static_cast<double>(cycles);
+      target.detail = "renamed " + std::to_string(renamed) + " µops in " + std::to_string(cycles) +
+                      " cycles, below the target of " + fixed(options.target_upc, 3) + " a cycle";
     }
+    list.push_back(target);
   }
-  if (text.str().empty() && options.target_recovery >= 0) {
-    const uint64_t target = static_cast<uint64_t>(options.target_recovery);
+
+  // RECOVERY LATENCY
+  if (options.target_recovery >= 0) {
+    const uint64_t limit = static_cast<uint64_t>(options.target_recovery);
+    Target checkpointed{"recovery_checkpointed_max", "none", "<=", std::to_string(limit), false, ""};
+    Target walked{"recovery_walked_max", "none", "<=", std::to_string(limit), false, ""};
     if (checkpointed_.empty() || walked_.empty()) {
-      text << "recovery latency not measured for both kinds (" << checkpointed_.size() << " checkpointed, "
-           << walked_.size() << " walked samples)";
-    } else if (largest(checkpointed_) > target) {
-      text << "checkpointed recovery took " << largest(checkpointed_) << " cycles, target " << target;
-    } else if (largest(walked_) > target) {
-      text << "walked recovery took " << largest(walked_) << " cycles beyond its walk, target " << target;
+      const std::string detail = "recovery latency not measured for both kinds (" +
+                                 std::to_string(checkpointed_.size()) + " checkpointed, " +
+                                 std::to_string(walked_.size()) + " walked samples)";
+      checkpointed.detail = detail;
+      walked.detail = detail;
     }
+    if (!checkpointed_.empty()) {
+      checkpointed.measured = std::to_string(largest(checkpointed_));
+      checkpointed.met = !walked_.empty() && largest(checkpointed_) <= limit;
+      if (!walked_.empty()) {
+        checkpointed.detail = "checkpointed recovery took " + checkpointed.measured + " cycles, target " +
+                              std::to_string(limit);
+      }
+    }
+    if (!walked_.empty()) {
+      walked.measured = std::to_string(largest(walked_));
+      walked.met = !checkpointed_.empty() && largest(walked_) <= limit;
+      if (!checkpointed_.empty()) {
+        walked.detail = "walked recovery took " + walked.measured + " cycles beyond its walk, target " +
+                        std::to_string(limit);
+      }
+    }
+    list.push_back(checkpointed);
+    list.push_back(walked);
   }
-  return text.str();
+
+  // MOVE ELIMINATION
+  if (options.target_move_elim >= 0) {
+    Target target{"move_elim_percent", "none", ">=", fixed(options.target_move_elim, 2), false, ""};
+    double percent = 0.0;
+    if (!move_share(&percent)) {
+      target.detail = "move elimination not measurable: the events show no eligible move";
+    } else {
+      target.measured = fixed(percent, 2);
+      // Compared on the counts, so rounding of the printed figure cannot pass a miss.
+      target.met = 100.0 * static_cast<double>(value("moves_eliminated")) >=
+                   options.target_move_elim * static_cast<double>(value("moves_eligible"));
+      target.detail = std::to_string(value("moves_eliminated")) + " of " + std::to_string(value("moves_eligible")) +
+                      " eligible moves eliminated, below the target of " + fixed(options.target_move_elim, 2) + "%";
+    }
+    list.push_back(target);
+  }
+  if (options.target_moves_eliminated > 0) {
+    Target target{"moves_eliminated", std::to_string(value("moves_eliminated")), ">=",
+                  std::to_string(options.target_moves_eliminated), false, ""};
+    target.met = value("moves_eliminated") >= options.target_moves_eliminated;
+    target.detail = "only " + target.measured + " moves eliminated, target " + target.limit;
+    list.push_back(target);
+  }
+  return list;
+}
+
+void Stats::print_targets(std::ostream& out, const Options& options) const {
+  for (const Target& target : targets(options)) {
+    out << "TARGET " << target.name << " " << target.measured << " " << target.relation << " " << target.limit << " "
+        << (target.met ? "met" : "missed") << "\n";
+  }
+}
+
+std::string Stats::missed_targets(const Options& options) const {
+  for (const Target& target : targets(options)) {
+    if (!target.met) return target.detail;
+  }
+  return "";
 }
 
 }  // namespace rmr

@@ -17,13 +17,21 @@ struct Recovery;
 class Stats {
  public:
   void count(const std::string& name, uint64_t amount = 1) { counts_[name] += amount; }
+  uint64_t value(const std::string& name) const {
+    const auto found = counts_.find(name);
+    return found == counts_.end() ? 0 : found->second;
+  }
 
   void cycle(const Cycle& cycle, bool throughput);
   void recovery_accepted(uint64_t cycle, const Recovery& recovery, bool while_recovering);
   void decode_fire(uint64_t cycle);
   void cancel_recovery();
 
-  void print(std::ostream& out) const;
+  void print(std::ostream& out, const Options& options) const;
+
+  // One line per target given on the command line:
+  // TARGET <name> <measured> <relation> <limit> <met|missed>
+  void print_targets(std::ostream& out, const Options& options) const;
 
   // Empty when every target given on the command line is met.
   std::string missed_targets(const Options& options) const;
@@ -36,7 +44,18 @@ class Stats {
     uint64_t walk_cycles = 0;
   };
 
+  struct Target {
+    std::string name;
+    std::string measured;  // "none" when it could not be measured
+    std::string relation;
+    std::string limit;
+    bool met = false;
+    std::string detail;    // reason given when missed
+  };
+
   bool throughput_window(uint64_t* renamed, uint64_t* cycles) const;
+  bool move_share(double* percent) const;
+  std::vector<Target> targets(const Options& options) const;
 
   std::map<std::string, uint64_t> counts_;
   Measurement pending_;

@@ -59,6 +59,9 @@ class Program:
         self.labels = 0
         self.pending = []  # [items left, label] of forward branches
         self.in_loop = False
+        self.last_move = None  # destination of the last integer move
+        self.last_zero = None  # destination of the last zero idiom
+        self.last_fp_move = None
 
     # NAMES
     def x(self, allow_zero=True):
@@ -117,22 +120,40 @@ class Program:
         else:
             self.emit(f"auipc {self.x()}, {rng.between(0, 0xFFFFF)}")
 
+    # Moves often read the last move's destination, which makes chains, or
+    # the last zero idiom's, which is mapped to int p0.
+    def move_source(self):
+        roll = self.rng.below(100)
+        if roll < 35 and self.last_move:
+            return self.last_move
+        if roll < 55 and self.last_zero:
+            return self.last_zero
+        return self.x(allow_zero=False)
+
     def move(self):
         rng = self.rng
-        form = rng.below(5)
-        rd = self.x(allow_zero=False)
-        rs = self.x(allow_zero=False)
-        if form == 0:
-            self.emit(f"addi {rd}, {rs}, 0")
-        elif form == 1:
-            self.emit(f"add {rd}, {rs}, x0")
-        elif form == 2:
-            self.emit(f"or {rd}, x0, {rs}")
-        elif form == 3:
-            self.emit(f"add {rd}, x0, {rs}")
-        else:
-            fs = self.f()
-            self.emit(f"fsgnj.d {self.f()}, {fs}, {fs}")
+        for _ in range(rng.between(1, 4) if rng.chance(30) else 1):
+            form = rng.below(6)
+            if form == 5:
+                source = self.last_fp_move if self.last_fp_move and rng.chance(40) else self.f()
+                self.last_fp_move = self.f()
+                self.emit(f"fsgnj.d {self.last_fp_move}, {source}, {source}")
+                continue
+            rd = self.x(allow_zero=False)
+            rs = self.move_source()
+            if form == 0:
+                self.emit(f"addi {rd}, {rs}, 0")
+            elif form == 1:
+                self.emit(f"add {rd}, {rs}, x0")
+            elif form == 2:
+                self.emit(f"or {rd}, x0, {rs}")
+            elif form == 3:
+                self.emit(f"add {rd}, x0, {rs}")
+            else:
+                self.emit(f"or {rd}, {rs}, x0")
+            self.last_move = rd
+            if self.last_zero == rd:
+                self.last_zero = None
 
     def zero_idiom(self):
         rng = self.rng
@@ -149,6 +170,7 @@ class Program:
             self.emit(f"andi {rd}, {rs}, 0")
         else:
             self.emit(f"lui {rd}, 0")
+        self.last_zero = rd
 
     def fp_op(self):
         rng = self.rng
@@ -212,7 +234,7 @@ class Program:
     def item(self):
         rng = self.rng
         kind = rng.below(100)
-        if kind < 38:
+        if kind < 32:
             self.int_op()
         elif kind < 44:
             self.move()

@@ -15,6 +15,7 @@ from pathlib import Path
 BUILDS = ("default", "plain", "movelim", "membyp", "formal")
 
 FIGURE_LINE = re.compile(r"^FIGURE (\S+) (\S+)$")
+TARGET_LINE = re.compile(r"^TARGET (\S+) (\S+) (>=|<=) (\S+) (met|missed)$")
 
 # Closing report of a Verilator model, printed after the testbench's own last line
 VERILATOR_TRAILER = re.compile(r"^- (S i m u l a t i o n|V e r i l a t i o n|Verilator:|\S+: Verilog \$finish)")
@@ -38,6 +39,7 @@ class Result:
     reason: str
     seconds: float
     figures: list
+    goals: list = field(default_factory=list)
 
 
 # TEST LISTS
@@ -164,12 +166,12 @@ def run_one(test, args):
     log_path = Path(args.out) / "test" / f"{test.label.replace('/', '_')}.log"
     log_path.parent.mkdir(parents=True, exist_ok=True)
 
-    def finish(passed, reason, output="", figures=()):
+    def finish(passed, reason, output="", figures=(), goals=()):
         with open(log_path, "w", encoding="utf-8", errors="replace") as handle:
             handle.write("$ " + " ".join(shlex.quote(word) for word in test.command) + "\n")
             handle.write(output)
             handle.write(f"\n# {'PASS' if passed else 'FAIL'} {reason}\n")
-        return Result(test, passed, reason, time.monotonic() - start, list(figures))
+        return Result(test, passed, reason, time.monotonic() - start, list(figures), list(goals))
 
     if test.error:
         return finish(False, test.error)
@@ -201,16 +203,26 @@ def run_one(test, args):
             if not match:
                 return finish(False, f"unparsed figure line: {line.strip()}", output)
             figures.append((match.group(1), match.group(2)))
+    goals = []
+    for line in lines:
+        if line.startswith("TARGET"):
+            match = TARGET_LINE.match(line.strip())
+            if not match:
+                return finish(False, f"unparsed target line: {line.strip()}", output, figures)
+            goals.append(match.groups())
 
     final = last_line(lines)
     if process.returncode < 0:
-        return finish(False, f"crashed with signal {-process.returncode}", output, figures)
+        return finish(False, f"crashed with signal {-process.returncode}", output, figures, goals)
     if process.returncode != 0:
-        return finish(False, f"exit {process.returncode}: {final or 'no output'}", output, figures)
+        return finish(False, f"exit {process.returncode}: {final or 'no output'}", output, figures, goals)
     if final != test.expect:
         return finish(False, f"exit 0 without '{test.expect}' as the last line: {final or 'no output'}",
-                      output, figures)
-    return finish(True, "", output, figures)
+                      output, figures, goals)
+    missed = [goal[0] for goal in goals if goal[4] != "met"]
+    if missed:
+        return finish(False, f"target missed: {', '.join(missed)}", output, figures, goals)
+    return finish(True, "", output, figures, goals)
 
 
 def run(args):
@@ -251,6 +263,12 @@ def run(args):
         print("\nFigures:")
         for label, name, value in figures:
             print(f"  {label}: FIGURE {name} {value}")
+
+    goals = [(result.test.label, goal) for result in results for goal in result.goals]
+    if goals:
+        print("\nTargets:")
+        for label, (name, measured, relation, limit, verdict) in goals:
+            print(f"  {label}: {name} {measured}, target {relation} {limit}: {verdict}")
 
     known_failed = [(r, known_reason(r.test.label)) for r in results
                     if not r.passed and known_reason(r.test.label) is not None]

@@ -21,6 +21,8 @@ main:
   fcvt.d.l fs2, s4
   li    t0, 0x3fb999999999999a
   fmv.d.x fs3, t0
+  li    s9, 23
+  li    s10, 0
   li    s0, ITERATIONS
 
 loop:
@@ -87,6 +89,14 @@ loop:
   mv    a6, s8
   addi  s8, s8, 1
   add   s8, s8, a6
+  andi  s8, s8, 511
+
+  # SOURCES THAT ARE NEVER WRITTEN AGAIN
+  # s9 keeps one register for the whole loop and s10 stays mapped to int p0.
+  mv    a6, s9
+  add   s8, s8, a6
+  mv    a7, s10
+  add   s8, s8, a7
   andi  s8, s8, 511
 
   addi  s0, s0, -1
