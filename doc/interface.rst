@@ -669,8 +669,9 @@ overwrites it, or until the µop that made it is squashed.
 Rules of the buffer
 ~~~~~~~~~~~~~~~~~~~
 
-- **Share.** A group's shares are offered to the buffer in R2, in the cycle
-  the group completes renaming. Shares of a register with an entry add to its
+- **Share.** A group in R2 offers its shares to the buffer in every cycle
+  until it completes renaming, and they take effect in the cycle it
+  completes. Shares of a register with an entry add to its
   ``referenced``. Shares of a register without one (a register allocated in
   the same group included) take the lowest free entry, with ``referenced``
   equal to the number of shares and the other counters zero. Only entries
@@ -716,7 +717,8 @@ Decline, pre-decline and replay
 A group whose offered shares are all accepted completes with them. If any
 share is declined, the group makes no change in that cycle and completes
 in the next cycle at the earliest, with each declined move renamed as an
-ordinary µop. Registers for the group are then assigned in slot order from
+ordinary µop. The decline is taken in the first cycle it occurs, also
+while the group waits for registers, a row or the dispatch register. Registers for the group are then assigned in slot order from
 the same list position. Every accepted share keeps its source, which is the
 same register as in the first offer unless that register was allocated in
 the group, in which case it is that µop's register in the replay. A decline
@@ -734,7 +736,8 @@ the group moves from R1 to R2.
   because its source's entry was already at the limit, and cleared when the
   mapping is rewritten by a rename, a restore, a walk or an exception. Every
   hint is also cleared in a cycle in which a trim, restore or walk lowers a
-  ``referenced`` that was at the limit.
+  ``referenced`` that was at the limit, and that clear wins over a set in
+  the same cycle.
 - It is the k-th move of its group, in slot order, not pre-declined by a
   hint, and Q + k exceeds F. F is the number of free entries at the start of
   the cycle and Q the number of shares offered in that cycle by the group
