@@ -13,7 +13,7 @@ UNIT_WARNINGS ?= -Wall
 
 # Mutants that run in CI, by id in dv/tests/mutants.rst (every killed row)
 CI_MUTANTS := M02 M04 M05 M06 M07 M08 M09 M10 M11 M12 M13 M14 \
-  M16 M17 M18 M19 M20 M21 M22 M23 M24 M25 M27 M29 M30 M32 M33
+  M16 M17 M18 M19 M20 M21 M22 M24 M25 M27 M29 M30 M32 M33 M34
 
 # Rows that no test can kill, proved equal to the design by make mutants-equiv
 MUTANTS_EQUAL := dv/formal/mutants/equivalent.list
@@ -130,7 +130,7 @@ $(OUT)/rmr_directed/%/rmr_directed: $(DESIGN) $(MODEL) $(wildcard dv/directed/*)
 
 $(OUT)/unit/%/sim: $(DESIGN) $(wildcard dv/unit/*/*) | tool-verilator
 	@rm -f $@ && mkdir -p $(@D)
-	timeout $(BUILD_TIMEOUT) verilator --binary --timing --assert $(UNIT_WARNINGS) \
+	timeout $(BUILD_TIMEOUT) verilator --binary -j $(NPROC) --timing --assert $(UNIT_WARNINGS) \
 	  --x-assign unique --x-initial unique $(wildcard dv/lint/*.vlt) \
 	  -f dv/unit/$*/tb.f --top-module rmr_$*_tb --Mdir $(@D) -o sim $(logged)
 

@@ -7,9 +7,13 @@ cases through it and reported faults that they could show. A second review
 of the plan added five cases (SR rows). The plan as built, which changed the
 recovery points, the row lengths and the free-list window, was reviewed
 again in the same way from the interface specification and the architecture
-note alone (PR rows). The table keeps each finding with its
-fix and the test or run that covers it. A finding whose part is not built in
-this release names the test that the test plan holds for it.
+note alone (PR rows). The sharing design (the buffer's rules, trim with a
+bias in place of snapshot decrements, the exception share walk and the
+pre-decline) was reviewed the same way, from the requirements, the
+architecture, the interface specification and the contract between the
+units, before it was integrated (SH rows). The table keeps each finding with
+its fix and the test or run that covers it. A finding whose part is not
+built in this release names the test that the test plan holds for it.
 
 .. list-table::
    :header-rows: 1
@@ -46,7 +50,8 @@ this release names the test that the test plan holds for it.
      - leak
      - Free test on a 4-bit next value. Stored ``committed`` never exceeds
        ``referenced``.
-     - not built; test plan ``share_chain_past_saturation``
+     - directed test ``share_chain_past_saturation``; sharing buffer unit
+       testbench (six commit lanes on one entry)
    * - DR-4
      - A snapshot captured from the buffer's old state in the cycle commit
        frees an entry keeps a stale valid bit, and a restore later revives
@@ -54,7 +59,8 @@ this release names the test that the test plan holds for it.
      - leak
      - A snapshot takes the buffer's next state, after that cycle's frees,
        zombies and trims.
-     - not built; test plan ``share_capture_beside_free``
+     - directed test ``share_capture_beside_free``; sharing buffer unit
+       testbench
    * - DR-5
      - An exception during a walk walked every in-flight row again from the
        unchanged tail, so rows already walked were subtracted twice.
@@ -63,8 +69,8 @@ this release names the test that the test plan holds for it.
        at a restore. An exception copies the architectural map and heads and
        cuts the log at the commit position, and its share walk starts from
        the current tail.
-     - directed test ``dr5_exception_in_walk``; recovery unit testbench.
-       The share part is not built (test plan ``share_exception_mid_walk``).
+     - directed tests ``dr5_exception_in_walk`` and
+       ``share_exception_mid_walk``; recovery unit testbench
    * - DR-6
      - R2 read the 223-entry list array and followed move chains serially,
        about 29 gate levels against about 16 at 2.5 ns.
@@ -86,15 +92,17 @@ this release names the test that the test plan holds for it.
      - throughput and move target
      - Trim, a per-mapping saturation hint and a registered free-entry count
        for pre-decline.
-     - not built; test plan ``share_loop_source_never_rewritten``
+     - directed test ``share_loop_source_never_rewritten`` and harness run
+       ``throughput_move_loop``; both still miss six µops a cycle (known
+       issues)
    * - DR-9
      - The plan summed the feature flops wrongly and the area ratio came to
        1.2 to 1.27.
      - area target
      - Fewer log bits per slot, history returned with commit, smallest
        macros, both builds reported part by part.
-     - ``make synth`` reports both builds by unit; the ratio is not
-       meaningful until the features are built
+     - ``make synth`` reports both builds by unit; with move elimination
+       alone the ratio is over 1.2 (known issues)
    * - DR-10
      - Every predictor table saw a prediction read and a training read and
        write each cycle, so training never drained.
@@ -122,9 +130,12 @@ this release names the test that the test plan holds for it.
      - Trim took a reference that belonged to a bypassing load still in
        flight; the load's squash then drove ``referenced`` below zero.
      - leak
-     - Count retired sharers per entry and trim only against them (rule in
-       the interface specification, section on sharing rules).
-     - not built; test plan ``share_trim_then_squash``
+     - Count retired sharers per entry and trim only against them, in the
+       builds with memory bypass. A move always reads a mapping whose
+       overwriter is younger, so without bypass a committed overwrite is
+       enough (finding SH-6).
+     - directed test ``share_trim_then_squash``; sharing buffer unit
+       testbench
    * - SR-3
      - A mispredict resolve arriving at the point of the recovery in
        progress was ignored, so its snapshot stayed live and was later
@@ -149,8 +160,10 @@ this release names the test that the test plan holds for it.
        mapping and blocked every later elimination from it.
      - move target
      - Clear every hint when trim, restore or walk lowers a saturated
-       ``referenced`` counter (rule in the interface specification).
-     - not built; test plan ``share_hint_cleared_after_trim``
+       ``referenced`` counter, and let that clear win over a set in the
+       same cycle.
+     - directed tests ``share_chain_past_saturation`` and
+       ``share_loop_source_never_rewritten``
    * - PR-1
      - A correct resolve during a walk keeps its snapshot until the recovery
        ends, the branch commits, and a retarget then measures ages from the
@@ -184,3 +197,72 @@ this release names the test that the test plan holds for it.
      - documents disagree
      - The note now skips that row, as the design does.
      - directed test ``recovery_last_slot``
+   * - SH-1
+     - A snapshot taken in R2 stored the buffer's next state, which counts
+       the shares of slots younger than its branch, so a restore left an
+       entry that never freed.
+     - leak
+     - A capture leaves out the shares of the ports after the snapshot's
+       slot, and an entry only those ports allocate is not held.
+     - sharing buffer unit testbench (random snapshot slots)
+   * - SH-2
+     - Commit freed an entry in the cycle a restore made it a zombie, so
+       the register was released twice.
+     - data corruption
+     - The commit free wins over the restore rule.
+     - sharing buffer unit testbench
+   * - SH-3
+     - The exception share walk had no length bound in the commit row, and
+       its range against the exception's own cut was undefined.
+     - data corruption or leak
+     - The walk starts from the tail and row lengths as they stand at the
+       copy, and the commit row's length is kept from before the cut.
+     - recovery unit testbench; directed test ``share_exception_mid_walk``
+   * - SH-4
+     - The specification kept "the source register of the first offer" in a
+       replay, which is wrong for a root allocated in the same group.
+     - specification fault
+     - Reworded: the share keeps its source, which is the replayed µop's
+       register when the root was allocated in the group.
+     - directed tests ``share_chains`` and ``share_decline_replay``
+   * - SH-5
+     - Trim skipped every entry named by a port in the cycle, so the entry
+       of a loop-invariant source was never trimmed at full rate.
+     - move target
+     - Every qualifying entry is trimmed each cycle, merged with that
+       cycle's shares and commits.
+     - directed test ``share_loop_source_never_rewritten``; sharing buffer
+       unit testbench
+   * - SH-6
+     - Only the oldest sharer of a commit is retired, so entries whose
+       sharers commit together are never trimmed.
+     - move target
+     - Without bypass the trim needs only a committed overwrite. The builds
+       with bypass keep the retired count for SR-2, so the default build
+       still trims less (known issues).
+     - harness runs ``replay_moves`` and ``movelim_replay_moves``
+   * - SH-7
+     - A hint set when ``referenced`` was below the limit survived a replay
+       that a recovery discarded, and blocked later moves for good.
+     - move target
+     - A hint is set only when the declined share's entry was already at
+       the limit.
+     - sharing buffer unit testbench (``share_limit_o``)
+   * - SH-8
+     - The contract did not say that a pre-declined move ends a move chain.
+     - specification fault
+     - Stated in the interface specification.
+     - directed test ``share_chains``
+   * - SH-9
+     - The free-entry pre-decline could refuse a move from p0, which is
+       always eliminated.
+     - specification fault
+     - Moves from p0 are counted but never pre-declined.
+     - directed test ``share_move_from_p0``
+   * - SH-10
+     - Trim was gated by the capture signal, which comes at the end of the
+       decline path, and the free-entry count waited for the apply.
+     - timing
+     - Trim no longer depends on capture (the bias keeps capture exact), and
+       shares, allocations and the count are applied by a late select.
+     - ``make synth``

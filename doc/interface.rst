@@ -688,7 +688,8 @@ Rules of the buffer
   cycle. A µop with no entry for its old register releases it. The oldest
   committed µop of a commit that made a share adds one to its entry's
   ``retired``.
-- **Trim.** In every cycle with no recovery, each entry with ``committed``
+- **Trim.** In every cycle in which no recovery is in progress
+  (``status_o.recovering`` low), each entry with ``committed``
   at least one (and, in builds with memory bypass, ``retired`` at least one)
   loses one from each of its three counters and from ``referenced`` in every
   snapshot that holds it, together with that cycle's shares, commits and

@@ -83,9 +83,22 @@ with wrong-path groups and wrong-path mispredicts that are later
 retargeted), snapshots running out, exceptions with decode and dispatch
 backpressure, bypass-mismatch flushes, register and row pressure, resets in
 mid-traffic, and random paths on the formal build. The programs are in
-``dv/tests/cases``: ``alu_branch``, ``moves``, ``store_reload``, ``sort``,
-``checksum``, ``dkernel``, and four random programs made by
-``dv/scripts/gen_random.py``.
+``dv/tests/cases``: ``alu_branch``, ``moves``, ``move_loop``,
+``move_pressure``, ``store_reload``, ``sort``, ``checksum``, ``dkernel``, and
+four random programs made by ``dv/scripts/gen_random.py``.
+
+With move elimination the harness finishes an eliminated move at dispatch,
+counts live mappings per register (shares included) and checks each cycle,
+away from recoveries, that the free counts move by exactly the registers
+taken and the registers whose last live mapping ended by a commit. It
+reports the share of eligible moves eliminated. ``replay_moves`` measures
+the move target (at least 90%) on ``moves.S``, which has 41 eligible moves a
+pass: argument moves around calls, ``add`` and ``or`` forms, integer and FP
+rotations, a nine-way fan-out, chains in a group, and moves from a
+never-rewritten register and from one mapped to p0. ``move_loop.S`` is the
+loop of design review finding DR-8 (``throughput_move_loop`` asks six µops a
+cycle, ``replay_move_loop`` at least 1,200 eliminated moves), and
+``move_pressure.S`` moves 56 distinct sources a pass to fill the buffer.
 
 Move elimination
 ----------------

@@ -262,6 +262,7 @@ module rmr_rat
   logic        [            W-1:0]                share_limit;
   logic                                           share_apply;
   logic        [ShareCountBits-1:0]               share_free_entries;
+  logic        [ShareCountBits-1:0]               share_used;
   logic                                           trim;
   logic        [            W-1:0]                share_commit_valid;
   logic        [            W-1:0]                share_commit_fp;
@@ -583,9 +584,10 @@ module rmr_rat
         .snap_slot_i      (snap_capture_slot),
         .restore_i        (rec_restore),
         .restore_id_i     (rec_restore_id),
-        .recovering_i     (rec_busy | rec_kill),
+        .recovering_i     (rec_busy),
         .hint_clear_o     (hint_clear),
         .free_entries_o   (share_free_entries),
+        .used_o           (share_used),
         .trim_o           (trim)
     );
   end else begin : gen_no_share
@@ -604,6 +606,7 @@ module rmr_rat
     assign zombie_preg          = '0;
     assign hint_clear           = 1'b0;
     assign share_free_entries   = '0;
+    assign share_used           = '0;
     assign trim                 = 1'b0;
   end
 
@@ -613,7 +616,7 @@ module rmr_rat
     status_o.int_free    = int_free_count;
     status_o.fp_free     = fp_free_count;
     status_o.rows_used   = rows_used;
-    status_o.share_used  = Sharing ? ShareCountBits'(Cfg.ShareEntries) - share_free_entries : '0;
+    status_o.share_used  = share_used;
     status_o.recovering  = rec_busy;
     status_o.commit_busy = commit_busy;
   end

@@ -52,6 +52,7 @@ module rmr_share_buffer
 
     output logic                      hint_clear_o,
     output logic [ShareCountBits-1:0] free_entries_o,
+    output logic [ShareCountBits-1:0] used_o,          // entries in use, for the status port
     output logic                      trim_o
 );
 
@@ -597,6 +598,9 @@ module rmr_share_buffer
   end
 
   assign free_entries_o = free_entries_q;
+
+  // The status port counts the entries themselves, so the late restore count never shows there.
+  assign used_o = ShareCountBits'($countones(valid_q | zombie_q));
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -110,6 +110,7 @@ module rmr_share_buffer_tb;
     logic                                    recovering;
     logic                                    hint_clear;
     logic [ShareCountBits-1:0]               free_entries;
+    logic [ShareCountBits-1:0]               used_count;
     logic                                    trim;
 
     rmr_share_buffer #(
@@ -147,6 +148,7 @@ module rmr_share_buffer_tb;
         .recovering_i     (recovering),
         .hint_clear_o     (hint_clear),
         .free_entries_o   (free_entries),
+        .used_o           (used_count),
         .trim_o           (trim)
     );
 
@@ -591,6 +593,9 @@ module rmr_share_buffer_tb;
     endfunction
 
     function automatic void check_state();
+      if (int'(used_count) != Entries - m_free) begin
+        fail($sformatf("used_o %0d, expected %0d", used_count, Entries - m_free));
+      end
       if (int'(free_entries) != m_free - m_lag) begin
         fail($sformatf("free_entries_o %0d, expected %0d", free_entries, m_free - m_lag));
       end
