@@ -508,7 +508,7 @@ module rmr_share_buffer
   for (genvar s = 0; s < Snapshots; s++) begin : gen_snapshot
     logic                   capture_enable;
     logic                   capture_clk;
-    counter_t [Entries-1:0] count_q;
+    counter_t [Entries-1:0] snap_count_q;
 
     assign capture_enable = snap_capture_i && snap_id_i == SnapBits'(s);
 
@@ -520,10 +520,10 @@ module rmr_share_buffer
     );
 
     always_ff @(posedge capture_clk) begin
-      count_q <= capture_count;
+      snap_count_q <= capture_count;
     end
 
-    assign snap_count[s] = count_q;
+    assign snap_count[s] = snap_count_q;
   end
 
   // FREE ENTRIES
