@@ -111,25 +111,29 @@ register are then emptied at the end of the cycle.
 Free list
 ---------
 
-Each list is an array of one slot per allocatable register with a head,
-tail and committed head, each carrying a wrap bit. The array is reset to the
-initial contents.
+Each list is held in six interleaved banks, one per slot of a group, so that
+list position p lies in bank p mod 6 at row p / 6. Six consecutive
+positions then fall in six different banks, and each bank serves one read
+and one write a cycle. The integer list has 228 positions (38 rows) for its
+223 registers and the FP list 192 (32 rows). The free count, taken from the
+head and tail, says when a list is full. Every pointer is a wrap bit, a row
+and a bank, and wraps by compare and subtract.
 
-R2 never reads the array. It uses a window of six flops, which holds
-``list[head + i]`` for the first ``window_count`` entries. Six array reads
-at ``head + window_count + i``, made from the registered head and count,
-continue the list past the window. The next window is taken from the window
-followed by the reads, by a final mux on the pop count, and holds
-min(6, free count − pops) entries, because only positions below the free
-count at the start of the cycle are valid. A register released at the end of
-cycle t is therefore in the window from t + 2. A head restore, return or
-copy empties the window, and the next cycle refills it, well before the
-next R2. The free count itself is taken from the head and tail, with no
-register of its own, to keep the walk's return count off the count update.
+R2 never reads the banks. It uses a window of six flops, which holds the
+registers at the head. Each bank reads, at a registered row, the one
+position it holds among the six past the window, and a rotation by the
+head's bank puts the reads in list order. The next window is taken from the
+window and the reads by the pop count. The pop count is registered in R2
+and the pop itself comes late, so both next states are formed and the pop
+selects between them last. Only positions below the free count at the
+start of the cycle are valid, so a register released at the end of cycle t
+is in the window from t + 2. A head restore, return or copy empties the
+window, and the next cycle reads from the new head.
 
-Releases are compacted in lane order and written at the tail. The committed
-head advances by the allocations of committed µops. Twelve head snapshots
-hold the head after the branch's allocations.
+Releases are packed in lane order from the tail, one to a bank, so each bank
+takes at most one write a cycle. The committed head advances by the
+allocations of committed µops. Twelve head snapshots hold the head after
+the branch's allocations, each on its own gated clock.
 
 Rename log and rows
 -------------------
@@ -146,6 +150,9 @@ commit position moves on. Commit accepted in the same cycle is applied
 first. Restore, walk and exception all use the same cut.
 
 The commit read port serves C1, and a second read port serves the walk.
+The walk's row, and its length, are read a cycle ahead into registers, so
+the row select stays off the paths of the undo and the buffer's
+decrements.
 
 Commit
 ------
@@ -195,7 +202,12 @@ the group. Valid bits of the snapshots are cleared when their entry is freed
 or becomes a zombie.
 
 The free-entry count is a flop, updated from the changes of the cycle
-rather than summed over the entries, to keep it off the worst path.
+rather than summed over the entries, to keep it off the worst path. Entries
+that a restore frees join it a cycle late, while the pipeline is still
+empty, and ``status_o.share_used`` counts the entries directly, so the lag
+is never seen at the ports. Shares, allocations and their effect on the
+count are formed as if the group completes, and the late apply selects
+last.
 
 Move elimination
 ----------------
@@ -249,13 +261,19 @@ chosen for a restore.
    * - Walk
      - One row a cycle from the tail down. Each squashed slot gives its old
        mapping back to the map (the oldest slot of the row wins), its
-       allocation back to its list's head, and the row is cut. The walk ends
+       allocation back to its list's head and its share back to the buffer,
+       and the row is cut. The walk ends
        with the point's own row, which is skipped when its length does not
        exceed the kept slots, as it is for a branch that ends its group.
    * - Exception
      - Waits until C1 and C2 are empty, copies the architectural map and
        the committed heads, frees every snapshot and cuts the log at the
-       commit position.
+       commit position. With sharing, a share walk follows: one row a cycle
+       from the tail and row lengths as they stood at the copy, down to the
+       commit row, over the rows whose group made a share (the others are
+       skipped in no time), subtracting the shares of the slots not yet
+       committed. It starts from the current tail, so rows a branch walk
+       has already undone are not subtracted again.
 
 Snapshots resolved during a recovery are freed at the end of its last
 cycle, not in the first idle cycle after it. By then the branch may have

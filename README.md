@@ -5,57 +5,76 @@ engine for a 64-bit RISC-V out-of-order core. It renames up to six µops a
 cycle in two stages against 224 integer and 192 FP physical registers, hands
 out the rows of a 252-entry ROB (42 rows of six slots), checkpoints
 low-confidence branches in twelve snapshots, recovers from mispredicts,
-bypass mismatches and exceptions, and releases registers at commit. It runs
-on one 400 MHz clock with an active-low asynchronous reset.
+bypass mismatches and exceptions, and releases registers at commit. Moves
+are eliminated by sharing their source register through a 32-entry
+in-flight shared register buffer. It runs on one 400 MHz clock with an
+active-low asynchronous reset.
 
 ```
- decode ─► skid ─► R1 ─────────────► R2 ───────────► dispatch register ─► dispatch
-                   decode, links     assign, select
-                   map reads ◄─────── map write, snapshot capture
-                                     pops ◄── free lists (int, FP) ◄── releases
-                                     row write ──► rename log
- commit ─► C1 (row read) ─► C2 (architectural map, releases, committed heads)
- resolve ×2, flush ─► recovery: snapshot restore, row walk, exception copy
+ decode ─► skid ─► R1 ─────────────────► R2 ───────────────► dispatch register ─► dispatch
+                   decode, links,        assign, select
+                   move chains,          share offers ◄──► sharing buffer (32 entries)
+                   pre-decline           map write, snapshot capture
+                   map reads, hints ◄─── pops ◄── free lists (int, FP, six banks) ◄── releases
+                                         row write ──► rename log
+ commit ─► C1 (row read) ─► C2 (architectural map, buffer match, releases, committed heads)
+ resolve ×2, flush ─► recovery: snapshot restore, row walk, exception copy, share walk
 ```
 
 ## Features
 
 - Six µops a cycle in two stages, with in-group and group-to-group
   forwarding and a one-entry skid buffer behind a registered decode ready.
-- RV64GC register fields and classes, zero idioms mapped to p0, x0
-  destinations, and moves recognised (they are renamed normally in this
-  release).
-- Twelve snapshots of the map and free-list heads, taken mid-group on
-  low-confidence branches. Uncheckpointed branches are recovered by walking
+- RV64GC register fields and classes, zero idioms mapped to p0 and x0
+  destinations.
+- Move elimination (`addi rd,rs,0`, `add` and `or` with x0, `fsgnj.d
+  rd,rs,rs`): an eliminated move maps its destination to its source's
+  register and completes at dispatch. Shared registers are counted in a
+  32-entry buffer with 3-bit referenced and committed counters, trimmed
+  while their mappings die, with saturation hints and a registered
+  free-entry count to decline before the buffer, and a one-cycle replay
+  when it declines.
+- Twelve snapshots of the map, the free-list heads and the buffer's
+  referenced counters, taken mid-group on low-confidence branches, each on
+  its own gated clock. Uncheckpointed branches are recovered by walking
   the rename log one row a cycle.
 - Two resolve lanes and a flush port, with the oldest request winning and
   older requests retargeting a recovery in progress. Exceptions restore from
   the architectural map.
-- Commit of up to six µops a cycle within a row, releasing old mappings.
+- Commit of up to six µops a cycle within a row, releasing old mappings
+  whose last live mapping ends.
+- Free lists of six interleaved banks, so each bank serves one read and one
+  write a cycle.
 - One configuration struct (`rmr_cfg_t`) and five named builds: default,
   plain, move elimination only, bypass only, and a small formal build.
 
-The sharing buffer, move elimination and predicted memory bypass are not
-built yet. `doc/known_issues.rst` lists them with every other open point.
+Predicted memory bypass is not built yet. `doc/known_issues.rst` lists it
+with the missed targets and every other open point.
 
 ## Measured results
+
+Figures of this release, with the make target that measured each. A missed
+target is also listed, with its reason, in `doc/known_issues.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | µops renamed a cycle on the ALU and branch stream | 6 | 6.000 (`throughput_plain`, `throughput_default`) | `make test` |
 | Decode ready after a checkpointed mispredict | at most 2 cycles | largest 2 | `make test` |
 | Decode ready after a walked mispredict, less the rows walked | at most 2 cycles | largest 2 | `make test` |
-| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | +191 ps (free-list window refill) | `make synth` |
-| Cell area, plain build | baseline of the area target | 17,161 µm² | `make synth` |
-| Cell area, default build against the plain build | at most 1.2 | 1.000 (no feature built yet) | `make synth` |
-| Flops per snapshot | at most 700 | 545 | `make synth` |
-
-| RTL lines and branches reached, plain build | 90% | 99.3% and 98.5% | `make coverage` |
-| Mutants killed by their tests | every row, at most two waived | 27 of 30 killed, 3 proved equal to the design, none waived | `make mutants`, `make mutants-equiv` |
-| Planted wrong mapping, double release and leaked register | caught | 6 of 6 caught by the harness | `make planted` |
+| Eligible moves eliminated on `moves.S` | at least 90% | 64.7% default build, 71.8% move-elimination build (missed) | `make test` |
+| µops renamed a cycle on a loop whose move source is never rewritten | 6 | 5.53 (`throughput_move_loop`, missed) | `make test` |
+| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +242 ps; default -171 ps (missed) | `make synth` |
+| Cell area, plain build | as small as its job allows | 13,297 µm² (first release 17,161) | `make synth` |
+| Cell area, default build against the plain build | at most 1.2 | 1.281, with move elimination built and bypass not (missed) | `make synth` |
+| Flops per snapshot | at most 700 | default 674, plain 546 | `make synth` |
+| Paths from an input to an output without a flop | none | none in either build | `make synth` |
+| Mutants killed by their tests | every row, at most two waived | 27 of 30 killed in CI, 3 proved equal to the design, none waived | `make mutants-ci`, `make mutants-equiv` |
 
 The synthesis slacks take an ideal clock and wire loads by fan-out. Hold is
-first timed in layout, which is not run yet.
+first timed in layout, which is not run yet. Line and branch coverage
+(`make coverage`) and the planted faults (`make planted`) were not run on
+this release. Of the three rows proved equal, M03 and M31 were proved again
+on this release's decoder and free list, and M28 was not.
 
 ## Use
 
@@ -70,7 +89,7 @@ Other targets:
 | `make elab` | synthesis reads every build and refuses latches, loops, undriven and multiply driven nets |
 | `make programs` | the test programs and their Spike commit logs |
 | `make mutants` | the deliberate RTL faults of `dv/tests/mutants.rst` against their tests |
-| `make synth` | synthesis of the plain and default builds at 400 MHz, with area by unit, flops per snapshot and the worst path of each stage |
+| `make synth` | synthesis of the plain and default builds at 400 MHz, with area by unit against the first release, flops per snapshot, the clock-gate checks, paths from inputs to outputs and the worst path of each stage |
 | `make coverage` | line and branch coverage of the RTL over the plain-build tests |
 | `make mutants-ci` | the mutants that run in CI |
 | `make mutants-equiv` | proofs that the mutants no test can kill leave the design unchanged |
@@ -91,7 +110,7 @@ runs the checks.
 | `rtl/` | the design, with `rmr_rat.f` listing it |
 | `dv/` | testbench shell, harness, reference model, directed and unit tests, programs, scripts |
 | `doc/` | interface specification, architecture, design review, test plan, known issues |
-| `syn/` | synthesis constraints |
+| `syn/` | synthesis constraints, path groups, the report script and the first release's figures |
 | `tools/` | everything that names the team's tools |
 
 The block has no software-visible registers, so it has no register header.
