@@ -269,6 +269,7 @@ module rmr_recovery
   logic                 walk_done;
   logic [CountBits-1:0] walk_low;
   logic [CountBits-1:0] walk_len;
+  logic [CountBits-1:0] walk_len_q;  // the length of the walk row, read a cycle ahead
   logic [  RowBits-1:0] walk_row_prev;
 
   always_comb begin
@@ -284,8 +285,6 @@ module rmr_recovery
 
   // The walk row's length is read a cycle ahead, like its log entries. Only a cut in the same
   // cycle can change it, which is the restore's cut of the row the walk then starts from.
-  logic [CountBits-1:0] walk_len_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_len_q <= '0;
