@@ -1,4 +1,7 @@
 include tools/tools.mk
+include dv/formal/invariants/invariants.mk
+
+.DEFAULT_GOAL := help
 
 OUT          ?= build
 PYTHON       ?= python3
@@ -27,7 +30,7 @@ BUILD_membyp  := 3
 BUILD_formal  := 4
 
 RTL_LIST := rtl/rmr_rat.f
-DESIGN   := $(wildcard rtl/*.sv rtl/*.f dv/tb/*)
+DESIGN   := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/formal/invariants/rmr_invariants*.sv)
 MODEL    := $(wildcard dv/common/* dv/tlm/*)
 
 # LINT
@@ -65,6 +68,7 @@ help:
 	@echo "make programs    test programs and their Spike commit logs in $(OUT)/programs"
 	@echo "make test        unit, directed and harness tests (ONLY=<names> for a subset)"
 	@echo "make coverage    line and branch coverage of the RTL over the plain-build tests, in $(OUT)/coverage"
+	@echo "make formal      bounded proofs of the register invariants on the formal build, in $(OUT)/formal"
 	@echo "make mutants     every mutant of dv/tests/mutants.rst against its test"
 	@echo "make mutants-ci  the mutants of CI_MUTANTS against their tests"
 	@echo "make mutants-equiv eqy proofs of the mutants that no stimulus at the ports can show"

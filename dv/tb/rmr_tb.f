@@ -11,3 +11,5 @@ rtl/rmr_rename_r1.sv
 rtl/rmr_rename_pipe.sv
 rtl/rmr_rat.sv
 dv/tb/rmr_tb_top.sv
+dv/formal/invariants/rmr_invariants.sv
+dv/formal/invariants/rmr_invariants_bind.sv

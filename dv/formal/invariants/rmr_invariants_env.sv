@@ -1,0 +1,300 @@
+// Formal environment of the formal build: legal traffic at every port of rmr_rat.
+module rmr_invariants_env
+  import rmr_pkg::*;
+#(
+    localparam rmr_cfg_t    Cfg       = RmrCfgFormal,
+    localparam int unsigned W         = Cfg.Width,
+    localparam int unsigned RowBits   = rmr_row_bits(Cfg),
+    localparam int unsigned SlotBits  = rmr_slot_bits(Cfg),
+    localparam int unsigned CountBits = rmr_count_bits(Cfg),
+    localparam int unsigned ArchBits  = rmr_arch_bits(Cfg)
+) (
+    input logic clk_i,
+
+    // FREE CHOICES
+    input logic                               decode_valid_i,
+    input logic [        W-1:0]               decode_slot_i,         // slot 0 is always valid
+    input logic [        W-1:0][         2:0] decode_kind_i,
+    input logic [        W-1:0][ArchBits-1:0] decode_rd_i,
+    input logic [        W-1:0][ArchBits-1:0] decode_rs1_i,
+    input logic [        W-1:0][ArchBits-1:0] decode_rs2_i,
+    input logic [        W-1:0]               decode_low_conf_i,
+    input logic                               dispatch_ready_i,
+    input logic [          1:0]               resolve_valid_i,
+    input logic [          1:0][ RowBits-1:0] resolve_row_i,
+    input logic [          1:0][SlotBits-1:0] resolve_slot_i,
+    input logic [          1:0]               resolve_mispredict_i,
+    input logic                               commit_valid_i,
+    input logic [CountBits-1:0]               commit_count_i,
+    input logic                               flush_valid_i,
+
+    // CHECKS AND COVER POINTS
+    output logic active_o,
+    output logic free_or_mapped_ok_o,
+    output logic shared_counts_ok_o,
+    output logic alloc_unmapped_ok_o,
+    output logic drain_lists_ok_o,
+    output logic drain_buffer_ok_o,
+    output logic shadow_ok_o,
+    output logic cover_drain_o,
+    output logic cover_reuse_o,
+    output logic cover_walk_o,
+    output logic cover_exception_o,
+    output logic cover_restore_o,
+    output logic cover_share_o,
+    output logic cover_drain_share_o
+);
+
+  localparam int unsigned PregBits = rmr_preg_bits(Cfg);
+  localparam int unsigned SnapBits = rmr_snap_bits(Cfg);
+  localparam int unsigned Rows = Cfg.RobRows;
+
+  // INSTRUCTIONS
+  localparam logic [6:0] OpReg = 7'b0110011;
+  localparam logic [6:0] OpImm = 7'b0010011;
+  localparam logic [6:0] OpBranch = 7'b1100011;
+  localparam logic [6:0] OpJalr = 7'b1100111;
+  localparam logic [6:0] OpFp = 7'b1010011;
+  localparam logic [6:0] Funct7FaddD = 7'b0000001;
+  localparam logic [6:0] Funct7FsgnjD = 7'b0010001;
+
+  typedef enum logic [2:0] {
+    KindAdd   = 3'd0,  // add rd, rs1, rs2
+    KindAddi  = 3'd1,  // addi rd, rs1, 0: a move, or a zero idiom from x0
+    KindXor   = 3'd2,  // xor rd, rs1, rs1: a zero idiom
+    KindBeq   = 3'd3,  // beq rs1, rs2
+    KindFadd  = 3'd4,  // fadd.d rd, rs1, rs2
+    KindFsgnj = 3'd5,  // fsgnj.d rd, rs1, rs1: a move
+    KindJalr  = 3'd6,  // jalr rd, 0(rs1)
+    KindOr    = 3'd7   // or rd, x0, rs1: a move through rs2
+  } kind_e;
+
+  function automatic logic [31:0] encode(input kind_e kind, input logic [ArchBits-1:0] rd,
+                                         input logic [ArchBits-1:0] rs1,
+                                         input logic [ArchBits-1:0] rs2);
+    logic [4:0] d;
+    logic [4:0] a;
+    logic [4:0] b;
+    d = 5'(rd);
+    a = 5'(rs1);
+    b = 5'(rs2);
+    unique case (kind)
+      KindAdd:   return {7'b0, b, a, 3'b000, d, OpReg};
+      KindAddi:  return {12'b0, a, 3'b000, d, OpImm};
+      KindXor:   return {7'b0, a, a, 3'b100, d, OpReg};
+      KindBeq:   return {7'b0, b, a, 3'b000, 5'b0, OpBranch};
+      KindFadd:  return {Funct7FaddD, b, a, 3'b000, d, OpFp};
+      KindFsgnj: return {Funct7FsgnjD, a, a, 3'b000, d, OpFp};
+      KindJalr:  return {12'b0, a, 3'b000, d, OpJalr};
+      default:   return {7'b0, a, 5'b0, 3'b110, d, OpReg};
+    endcase
+  endfunction
+
+  // PORT TYPES
+  typedef struct packed {
+    logic                       valid;
+    logic [31:0]                insn;
+    logic [Cfg.PcBits-1:0]      pc;
+    logic                       low_conf;
+    logic [Cfg.PayloadBits-1:0] payload;
+  } decode_slot_t;
+  typedef struct packed {
+    decode_slot_t [W-1:0]    slot;
+    logic [Cfg.HistBits-1:0] history;
+  } decode_req_t;
+  typedef struct packed {
+    logic [RowBits-1:0]  row;
+    logic [SlotBits-1:0] slot;
+    logic                snap_valid;
+    logic [SnapBits-1:0] snap_id;
+    logic                mispredict;
+  } resolve_req_t;
+  typedef struct packed {
+    logic [Cfg.PcBits-1:0]   pc;
+    logic [Cfg.AddrBits-1:0] addr;
+  } commit_slot_t;
+  typedef struct packed {
+    logic [CountBits-1:0]    count;
+    commit_slot_t [W-1:0]    slot;
+    logic [Cfg.HistBits-1:0] history;
+  } commit_req_t;
+  typedef struct packed {
+    rmr_flush_e          kind;
+    logic [RowBits-1:0]  row;
+    logic [SlotBits-1:0] slot;
+  } flush_req_t;
+
+  // RESET
+  // Low in the first cycle only, so every trace starts from reset.
+  logic started_q = 1'b0;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  assign rst_ni   = started_q;
+  assign active_o = started_q;
+
+  // DEVICE
+  logic               decode_valid;
+  logic               decode_ready;
+  decode_req_t        decode_req;
+  logic               dispatch_valid;
+  logic         [1:0] resolve_valid;
+  logic         [1:0] resolve_ready;
+  resolve_req_t [1:0] resolve_req;
+  logic               commit_valid;
+  logic               commit_ready;
+  commit_req_t        commit_req;
+  logic               flush_valid;
+  logic               flush_ready;
+  flush_req_t         flush_req;
+
+  rmr_rat #(
+      .Cfg(Cfg)
+  ) u_rat (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .decode_valid_i  (decode_valid),
+      .decode_ready_o  (decode_ready),
+      .decode_req_i    (decode_req),
+      .dispatch_valid_o(dispatch_valid),
+      .dispatch_ready_i(dispatch_ready_i),
+      .dispatch_rsp_o  (),
+      .resolve_valid_i (resolve_valid),
+      .resolve_ready_o (resolve_ready),
+      .resolve_req_i   (resolve_req),
+      .commit_valid_i  (commit_valid),
+      .commit_ready_o  (commit_ready),
+      .commit_req_i    (commit_req),
+      .flush_valid_i   (flush_valid),
+      .flush_ready_o   (flush_ready),
+      .flush_req_i     (flush_req),
+      .event_o         (),
+      .status_o        ()
+  );
+
+  // DECODE
+  always_comb begin
+    decode_req   = '0;
+    decode_valid = decode_valid_i;
+    for (int i = 0; i < W; i++) begin
+      decode_req.slot[i].valid = (i == 0) || (decode_slot_i[i] && decode_req.slot[i-1].valid);
+      decode_req.slot[i].insn =
+          encode(kind_e'(decode_kind_i[i]), decode_rd_i[i], decode_rs1_i[i], decode_rs2_i[i]);
+      decode_req.slot[i].low_conf = decode_low_conf_i[i];
+    end
+  end
+
+  // COMMIT
+  // The next µops from the commit position, each dispatched, and each
+  // branch among them resolved in an earlier cycle.
+  logic [CountBits-1:0] commit_count;
+
+  always_comb begin
+    commit_count = (commit_count_i == '0 || commit_count_i > CountBits'(W)) ? CountBits'(1)
+        : commit_count_i;
+    commit_valid = commit_valid_i && rst_ni
+        && ({1'b0, u_rat.u_invariants.commit_slot_q} + {1'b0, commit_count} <= (CountBits + 1)'(W))
+        && u_rat.u_invariants.row_dispatched_q[u_rat.u_invariants.commit_row_q];
+    for (int i = 0; i < W; i++) begin
+      if ((CountBits + 1)'(i) >= {1'b0, u_rat.u_invariants.commit_slot_q}
+          && (CountBits + 1)'(i) < {1'b0, u_rat.u_invariants.commit_slot_q} + {1'b0, commit_count}) begin
+        commit_valid &= u_rat.u_invariants.rob_q[u_rat.u_invariants.commit_row_q][i].valid
+            && (!u_rat.u_invariants.rob_q[u_rat.u_invariants.commit_row_q][i].branch
+                || u_rat.u_invariants.rob_q[u_rat.u_invariants.commit_row_q][i].resolved);
+      end
+    end
+    commit_req       = '0;
+    commit_req.count = commit_count;
+  end
+
+  // EXCEPTION
+  // Named at the commit position after this cycle's commit.
+  logic [  RowBits-1:0] flush_row;
+  logic [CountBits-1:0] flush_slot;
+
+  assign flush_row  = u_rat.u_invariants.commit_row_after;
+  assign flush_slot = u_rat.u_invariants.commit_slot_after;
+
+  always_comb begin
+    flush_valid = flush_valid_i && rst_ni && flush_slot < CountBits'(W)
+        && u_rat.u_invariants.row_dispatched_q[flush_row]
+        && u_rat.u_invariants.rob_q[flush_row][SlotBits'(flush_slot)].valid;
+    flush_req = '0;
+    flush_req.kind = RmrFlushException;
+    flush_req.row = flush_row;
+    flush_req.slot = SlotBits'(flush_slot);
+  end
+
+  // RESOLVES
+  // Dispatched branches not yet resolved, one per lane and a different one on each.
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      resolve_valid[l] = resolve_valid_i[l] && rst_ni
+          && int'(resolve_slot_i[l]) < W && int'(resolve_row_i[l]) < Rows
+          && u_rat.u_invariants.row_dispatched_q[resolve_row_i[l]]
+          && u_rat.u_invariants.rob_q[resolve_row_i[l]][resolve_slot_i[l]].valid
+          && u_rat.u_invariants.rob_q[resolve_row_i[l]][resolve_slot_i[l]].branch
+          && !u_rat.u_invariants.rob_q[resolve_row_i[l]][resolve_slot_i[l]].resolved;
+      resolve_req[l] = '{
+          row: resolve_row_i[l],
+          slot: resolve_slot_i[l],
+          snap_valid: u_rat.u_invariants.rob_q[resolve_row_i[l]][resolve_slot_i[l]].snap_valid,
+          snap_id: u_rat.u_invariants.rob_q[resolve_row_i[l]][resolve_slot_i[l]].snap_id,
+          mispredict: resolve_mispredict_i[l]
+      };
+    end
+    if (resolve_row_i[1] == resolve_row_i[0] && resolve_slot_i[1] == resolve_slot_i[0]) begin
+      resolve_valid[1] = 1'b0;
+    end
+  end
+
+  // CHECKS
+  assign free_or_mapped_ok_o = u_rat.u_invariants.free_or_mapped_ok;
+  assign shared_counts_ok_o  = u_rat.u_invariants.shared_counts_ok;
+  assign alloc_unmapped_ok_o = u_rat.u_invariants.alloc_unmapped_ok;
+  assign drain_lists_ok_o    = u_rat.u_invariants.drain_lists_ok;
+  assign drain_buffer_ok_o   = u_rat.u_invariants.drain_buffer_ok;
+  assign shadow_ok_o         = u_rat.u_invariants.shadow_ok;
+
+  // COVER POINTS
+  // A drain after µops have committed, an allocation past the size of the
+  // integer list, a walk, an exception, a snapshot restore, a share, and a
+  // drain after a share has committed.
+  logic [3:0] committed_q = '0;
+  logic       share_committed_q = 1'b0;
+  logic [4:0] int_allocs_q = '0;
+  logic [4:0] int_allocs_d;
+
+  always_comb begin
+    int_allocs_d = int_allocs_q;
+    if (u_rat.u_invariants.show_first) begin
+      for (int i = 0; i < W; i++) begin
+        if (u_rat.u_invariants.shown[i].rd_valid && !u_rat.u_invariants.shown[i].rd_fp
+            && u_rat.u_invariants.shown[i].preg != '0 && !u_rat.u_invariants.shown[i].share
+            && int_allocs_d != '1) begin
+          int_allocs_d = int_allocs_d + 5'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_valid && commit_ready && committed_q != '1) committed_q <= committed_q + 4'd1;
+    int_allocs_q <= int_allocs_d;
+    for (int i = 0; i < W; i++) begin
+      if (u_rat.u_invariants.commit_pipe_q[1][i].valid && u_rat.u_invariants.commit_pipe_q[1][i].share) begin
+        share_committed_q <= 1'b1;
+      end
+    end
+  end
+
+  assign cover_drain_o = u_rat.u_invariants.drained && committed_q >= 4'd4;
+  assign cover_reuse_o = int_allocs_q > 5'(Cfg.IntPhysRegs - 1);
+  assign cover_walk_o = u_rat.event_o.walk_cycle;
+  assign cover_exception_o = flush_valid && flush_ready;
+  assign cover_restore_o   = resolve_valid[0] && resolve_ready[0] && resolve_req[0].mispredict
+      && resolve_req[0].snap_valid;
+  assign cover_share_o = u_rat.u_invariants.show_first && u_rat.u_invariants.shown_share != '0;
+  assign cover_drain_share_o = u_rat.u_invariants.drained && share_committed_q;
+
+endmodule

@@ -1,0 +1,116 @@
+// Proof top: asserts the checks of the formal environment.
+module rmr_invariants_top
+  import rmr_pkg::*;
+#(
+    // free or mapped, allocation, drained lists, drained buffer, shared counts
+    parameter logic [4:0] Check = '1,
+
+    localparam rmr_cfg_t    Cfg       = RmrCfgFormal,
+    localparam int unsigned W         = Cfg.Width,
+    localparam int unsigned RowBits   = rmr_row_bits(Cfg),
+    localparam int unsigned SlotBits  = rmr_slot_bits(Cfg),
+    localparam int unsigned CountBits = rmr_count_bits(Cfg),
+    localparam int unsigned ArchBits  = rmr_arch_bits(Cfg)
+) (
+    input logic                               clk_i,
+    input logic                               decode_valid_i,
+    input logic [        W-1:0]               decode_slot_i,
+    input logic [        W-1:0][         2:0] decode_kind_i,
+    input logic [        W-1:0][ArchBits-1:0] decode_rd_i,
+    input logic [        W-1:0][ArchBits-1:0] decode_rs1_i,
+    input logic [        W-1:0][ArchBits-1:0] decode_rs2_i,
+    input logic [        W-1:0]               decode_low_conf_i,
+    input logic                               dispatch_ready_i,
+    input logic [          1:0]               resolve_valid_i,
+    input logic [          1:0][ RowBits-1:0] resolve_row_i,
+    input logic [          1:0][SlotBits-1:0] resolve_slot_i,
+    input logic [          1:0]               resolve_mispredict_i,
+    input logic                               commit_valid_i,
+    input logic [CountBits-1:0]               commit_count_i,
+    input logic                               flush_valid_i
+);
+
+  logic active;
+  logic free_or_mapped_ok;
+  logic shared_counts_ok;
+  logic alloc_unmapped_ok;
+  logic drain_lists_ok;
+  logic drain_buffer_ok;
+  logic shadow_ok;
+  logic cover_drain;
+  logic cover_reuse;
+  logic cover_walk;
+  logic cover_exception;
+  logic cover_restore;
+  logic cover_share;
+  logic cover_drain_share;
+
+  rmr_invariants_env u_env (
+      .clk_i               (clk_i),
+      .decode_valid_i      (decode_valid_i),
+      .decode_slot_i       (decode_slot_i),
+      .decode_kind_i       (decode_kind_i),
+      .decode_rd_i         (decode_rd_i),
+      .decode_rs1_i        (decode_rs1_i),
+      .decode_rs2_i        (decode_rs2_i),
+      .decode_low_conf_i   (decode_low_conf_i),
+      .dispatch_ready_i    (dispatch_ready_i),
+      .resolve_valid_i     (resolve_valid_i),
+      .resolve_row_i       (resolve_row_i),
+      .resolve_slot_i      (resolve_slot_i),
+      .resolve_mispredict_i(resolve_mispredict_i),
+      .commit_valid_i      (commit_valid_i),
+      .commit_count_i      (commit_count_i),
+      .flush_valid_i       (flush_valid_i),
+      .active_o            (active),
+      .free_or_mapped_ok_o (free_or_mapped_ok),
+      .shared_counts_ok_o  (shared_counts_ok),
+      .alloc_unmapped_ok_o (alloc_unmapped_ok),
+      .drain_lists_ok_o    (drain_lists_ok),
+      .drain_buffer_ok_o   (drain_buffer_ok),
+      .shadow_ok_o         (shadow_ok),
+      .cover_drain_o       (cover_drain),
+      .cover_reuse_o       (cover_reuse),
+      .cover_walk_o        (cover_walk),
+      .cover_exception_o   (cover_exception),
+      .cover_restore_o     (cover_restore),
+      .cover_share_o       (cover_share),
+      .cover_drain_share_o (cover_drain_share)
+  );
+
+  // CHECKS
+  always_comb begin
+    if (active) begin
+      a_shadow : assert (shadow_ok);
+      if (Check[0]) begin
+        a_free_or_mapped : assert (free_or_mapped_ok);
+      end
+      if (Check[1]) begin
+        a_alloc_unmapped : assert (alloc_unmapped_ok);
+      end
+      if (Check[2]) begin
+        a_drain_lists_full : assert (drain_lists_ok);
+      end
+      if (Check[3]) begin
+        a_drain_buffer_empty : assert (drain_buffer_ok);
+      end
+      if (Check[4]) begin
+        a_shared_counts : assert (shared_counts_ok);
+      end
+    end
+  end
+
+  // COVER POINTS
+  always_comb begin
+    if (active) begin
+      c_drain : cover (cover_drain);
+      c_reuse : cover (cover_reuse);
+      c_walk : cover (cover_walk);
+      c_exception : cover (cover_exception);
+      c_restore : cover (cover_restore);
+      c_share : cover (cover_share);
+      c_drain_share : cover (cover_drain_share);
+    end
+  end
+
+endmodule
