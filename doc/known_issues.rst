@@ -40,13 +40,18 @@ Targets missed
   ``replay_move_loop`` eliminates 656 of its moves against the 1,200 the
   harness asks. The ALU and branch stream still renames 6.000 µops a cycle.
 - Area ratio. The default build (move elimination built, bypass not) is
-  1.285 times the plain build in ``make synth``, against at most 1.2. The
-  sharing buffer alone is about 2,700 µm², against about 1,500 in the
-  architecture's budget: its 13 match ports of 32 entries, the trim with
-  the retired and bias counters, and the snapshot counters.
-- Timing of the default build. ``make synth`` gives -162 ps at the slow
-  corner, from the recovery's snapshot choice through the buffer's restore
-  to its free-entry count. The plain build meets 400 MHz with +315 ps.
+  1.297 times the plain build in ``make synth`` (17,244 against
+  13,297 µm²), against at most 1.2. The sharing buffer alone is about
+  2,940 µm², against about 1,500 in the architecture's budget: its 13 match
+  ports of 32 entries, the trim with the retired and bias counters, and the
+  snapshot counters. The rename log grows by 390 µm² for its share flags.
+- Timing of the default build. ``make synth`` gives -129 ps at the slow
+  corner, inside the sharing buffer, from the valid bits through the rank
+  of the free entries to an allocated entry's counter, and -17 ps on the
+  walk into the buffer's free-entry count. The plain build meets 400 MHz
+  with +242 ps. The late apply of shares and pops, the walk's row and
+  length read a cycle ahead and the late count of restore frees each moved
+  the worst path, and the free-entry rank is next.
 
 Weaknesses
 ----------

@@ -74,6 +74,39 @@ Directed top-level tests
    * - ``mixed_random``
      - random mix of all of the above, three seeds on the plain build
 
+Register invariants
+-------------------
+
+A checker (``dv/formal/invariants/rmr_invariants.sv``) is bound into every
+instance of ``rmr_rat``, in simulation and in the proofs. It keeps a shadow
+of the mappings from the ports alone: the groups dispatched, the µops in
+flight by row and slot, the commit pipeline and the architectural map. Live
+mappings are the architectural map and every µop in flight, dispatched, or
+committed but before the end of its C2 cycle. It reads the free lists and
+the buffer's entries in one section of probes. Each check is an immediate
+assertion for the proofs and a concurrent assertion in simulation:
+
+- every register is on its free list once and unmapped, or off the list and
+  mapped, once unless it has a buffer entry (``free_or_mapped``);
+- each buffer entry's register has ``referenced`` + 1 − ``committed`` live
+  mappings, and no two entries hold one register (``shared_counts``);
+- a register allocated at dispatch has no live mapping
+  (``alloc_unmapped``);
+- after a drain, both lists hold every register the architectural map does
+  not name (``drain_lists``) and the buffer is empty (``drain_buffer``). A
+  drain is a state with nothing in flight or at dispatch, no commit or
+  recovery in progress, and every architectural register rewritten by a
+  committed µop that is not an eliminated move since the last eliminated
+  move committed.
+
+``make formal`` proves them with SymbiYosys on the formal build, driven by
+an environment that makes only legal traffic (ALU µops, moves, zero idioms,
+low-confidence branches and jalr, FP moves, dispatch backpressure, in-order
+commits, resolves and exceptions). Every proof is bounded from reset, and
+its depth is in ``invariants.sby``. A cover task shows that the traffic
+reaches shares, walks, restores, exceptions, register reuse and drains
+within that depth. ``make formal`` runs outside CI.
+
 Harness runs
 ------------
 

@@ -63,9 +63,9 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Decode ready after a walked mispredict, less the rows walked | at most 2 cycles | largest 2 | `make test` |
 | Eligible moves eliminated on `moves.S` | at least 90% | 64.7% default build, 71.8% move-elimination build (missed) | `make test` |
 | µops renamed a cycle on a loop whose move source is never rewritten | 6 | 5.53 (`throughput_move_loop`, missed) | `make test` |
-| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +242 ps; default -171 ps (missed) | `make synth` |
+| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +242 ps; default -129 ps (missed) | `make synth` |
 | Cell area, plain build | as small as its job allows | 13,297 µm² (first release 17,161) | `make synth` |
-| Cell area, default build against the plain build | at most 1.2 | 1.281, with move elimination built and bypass not (missed) | `make synth` |
+| Cell area, default build against the plain build | at most 1.2 | 1.297, with move elimination built and bypass not (missed) | `make synth` |
 | Flops per snapshot | at most 700 | default 674, plain 546 | `make synth` |
 | Paths from an input to an output without a flop | none | none in either build | `make synth` |
 | Mutants killed by their tests | every row, at most two waived | 27 of 30 killed in CI, 3 proved equal to the design, none waived | `make mutants-ci`, `make mutants-equiv` |
