@@ -15,8 +15,10 @@ Features not built
   directed tests already use it. The retired-sharer count for trim (design
   review SR-2) is kept in the builds with memory bypass for it, and no
   release through a zombie can happen until it is built.
-- The formal proofs of the invariants (SymbiYosys on the formal build) are
-  not part of this release, so ``make formal`` does not exist.
+- ``make formal`` proves the register invariants by bounded model checking
+  only, at depths of 9 to 13 cycles from reset, and no proof is by
+  induction. Counter saturation and trim need more cycles than these
+  depths. It runs outside CI, as does ``make coverage``.
 - ``make coverage`` runs outside CI, on the plain build only, with no
   cover points of the test plan yet.
 - ``make pnr`` does not exist, so hold timing, routed timing at both
