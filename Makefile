@@ -30,7 +30,9 @@ BUILD_membyp  := 3
 BUILD_formal  := 4
 
 RTL_LIST := rtl/rmr_rat.f
-DESIGN   := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/formal/invariants/rmr_invariants*.sv)
+# Simulation models of the RAM macros, which synthesis takes from their libraries
+MACRO_LIST := rtl/rmr_macros_sim.f
+DESIGN   := $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv dv/tb/* dv/formal/invariants/rmr_invariants*.sv)
 MODEL    := $(wildcard dv/common/* dv/tlm/*)
 
 # LINT
@@ -83,8 +85,8 @@ lint: $(addprefix lint-,$(BUILDS))
 lint-%: | tool-verilator tool-slang
 	@echo "== lint, build $*"
 	status=0; \
-	  verilator $(VERILATOR_LINT) -f $(RTL_LIST) --top-module rmr_rat -GBuild=$(BUILD_$*) || status=1; \
-	  slang $(SLANG_LINT) -f $(RTL_LIST) --top rmr_rat -GBuild=$(BUILD_$*) || status=1; \
+	  verilator $(VERILATOR_LINT) -f $(RTL_LIST) -f $(MACRO_LIST) --top-module rmr_rat -GBuild=$(BUILD_$*) || status=1; \
+	  slang $(SLANG_LINT) -f $(RTL_LIST) -f $(MACRO_LIST) --top rmr_rat -GBuild=$(BUILD_$*) || status=1; \
 	  exit $$status
 
 elab: $(addprefix elab-,$(BUILDS))
@@ -98,7 +100,8 @@ SYN_CORNER    := ASAP7 RVT cells at the slow corner (SS, 0.63 V, 100 C)
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_LIBS      = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,SEQ_RVT_SS_nldm_220123.lib \
   AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
-  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+  SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+  $(addprefix $(ASAP7_LIB_DIR)/,fakeram_64x20.lib fakeregfile_128x64.lib)
 # Barred as in the platform's own flow
 SYN_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # Integrated clock gate that rmr_clock_gate places in synthesis
@@ -132,11 +135,15 @@ $(OUT)/rmr_directed/%/rmr_directed: $(DESIGN) $(MODEL) $(wildcard dv/directed/*)
 	timeout $(BUILD_TIMEOUT) $(SIM_VERILATE) $(TB_FLAGS) -CFLAGS "$(TB_CFLAGS) -I$(CURDIR)/dv/directed" -o rmr_directed \
 	  $(wildcard dv/directed/*.cpp dv/tlm/*.cpp) $(logged)
 
+# Unit testbenches run for seconds, so their C++ is compiled without optimization, which
+# builds several times faster.
+UNIT_CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
 $(OUT)/unit/%/sim: $(DESIGN) $(wildcard dv/unit/*/*) | tool-verilator
 	@rm -f $@ && mkdir -p $(@D)
 	timeout $(BUILD_TIMEOUT) verilator --binary -j $(NPROC) --timing --assert $(UNIT_WARNINGS) \
 	  --x-assign unique --x-initial unique $(wildcard dv/lint/*.vlt) \
-	  -f dv/unit/$*/tb.f --top-module rmr_$*_tb --Mdir $(@D) -o sim $(logged)
+	  -f dv/unit/$*/tb.f --top-module rmr_$*_tb --Mdir $(@D) -o sim -MAKEFLAGS "$(UNIT_CXX_OPT)" $(logged)
 
 # PROGRAMS
 programs: $(foreach program,$(PROGRAMS),$(OUT)/programs/$(program).elf $(OUT)/programs/$(program).log)

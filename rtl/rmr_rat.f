@@ -1,5 +1,7 @@
 rtl/rmr_pkg.sv
 rtl/rmr_clock_gate.sv
+rtl/rmr_ram_sp.sv
+rtl/rmr_ram_1r1w.sv
 rtl/rmr_group_decode.sv
 rtl/rmr_map_table.sv
 rtl/rmr_free_list.sv
@@ -7,6 +9,7 @@ rtl/rmr_rename_log.sv
 rtl/rmr_commit_map.sv
 rtl/rmr_recovery.sv
 rtl/rmr_share_buffer.sv
+rtl/rmr_bypass_pred.sv
 rtl/rmr_rename_r1.sv
 rtl/rmr_rename_pipe.sv
 rtl/rmr_rat.sv
