@@ -2,9 +2,14 @@
 SYN := gatesyn
 
 # Design read for latches, loops, undriven and multiply driven nets: top, Build value, file list.
-# The clock gate wrapper holds the one intended latch, so it is read as a black box.
+# The clock gate wrapper holds the one intended latch, so it is read as a black box. The RAM
+# macros are black boxes too, declared by their simulation models from the Makefile's MACRO_LIST,
+# which are trusted and not judged.
 SYN_GATE_WRAPPER := rmr_clock_gate
-SYN_ELAB = $(SYN) lint --rules chip --no-latches --blackbox $(SYN_GATE_WRAPPER) --top $(1) -GBuild=$(2) -f $(3)
+SYN_MACRO_MODELS = $(shell cat $(MACRO_LIST))
+SYN_ELAB = $(SYN) lint --rules chip --no-latches --blackbox $(SYN_GATE_WRAPPER) \
+  $(foreach model,$(SYN_MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model)))) \
+  --top $(1) -GBuild=$(2) -f $(3)
 
 # Netlist, reports and figures of one build: top, Build value, file list, output folder.
 # Libraries, cells barred from use, the clock gate cell, constraints, path groups and reset come
