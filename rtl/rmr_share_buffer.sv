@@ -110,7 +110,8 @@ module rmr_share_buffer
 
   // RENAME AND WALK MATCH
   // Walk decrements come only while the pipeline is empty, so they use the match ports of the
-  // rename side.
+  // rename side. The port takes its tag by the share request, which settles long before the walk
+  // valid bits, to keep the walk control off the decline path.
   tag_t     [             W-1:0]              share_tag;
   tag_t     [             W-1:0]              port_tag;
   logic     [             W-1:0][Entries-1:0] port_hit;
@@ -121,7 +122,7 @@ module rmr_share_buffer
   always_comb begin
     for (int i = 0; i < W; i++) begin
       share_tag[i] = {share_fp_i[i], share_preg_i[i]};
-      port_tag[i]  = unshare_valid_i[i] ? {unshare_fp_i[i], unshare_preg_i[i]} : share_tag[i];
+      port_tag[i]  = share_valid_i[i] ? share_tag[i] : {unshare_fp_i[i], unshare_preg_i[i]};
       for (int e = 0; e < Entries; e++) begin
         port_hit[i][e]  = valid_q[e] && tag_q[e] == port_tag[i];
         share_hit[i][e] = port_hit[i][e] && share_valid_i[i] && !share_new_i[i];
@@ -141,6 +142,8 @@ module rmr_share_buffer
   logic   [W-1:0]        last_request;
   count_t [W-1:0]        request_rank;  // from 1, in slot order within its group
   count_t [W-1:0]        group_size;
+  logic   [W-1:0]        capture_port;  // slot at or before the branch of a capture
+  count_t [W-1:0]        capture_group_size;
 
   assign port_valid = share_valid_i | unshare_valid_i;
 
@@ -162,6 +165,17 @@ module rmr_share_buffer
         end
         if (k > i && same_register[k][i]) begin
           last_request[i] = 1'b0;
+        end
+      end
+    end
+    for (int i = 0; i < W; i++) begin
+      capture_port[i] = i <= 32'(snap_slot_i);
+    end
+    for (int j = 0; j < W; j++) begin
+      capture_group_size[j] = '0;
+      for (int k = 0; k < W; k++) begin
+        if (capture_port[k] && (k == j || same_register[k][j])) begin
+          capture_group_size[j] = capture_group_size[j] + count_t'(1);
         end
       end
     end
@@ -218,36 +232,85 @@ module rmr_share_buffer
   end
 
   // ALLOCATION
-  // An entry free at the start of the cycle takes the new register whose allocation rank equals
-  // its own rank among the free entries.
-  logic     [Entries-1:0]        free_start;
-  count_t   [Entries-1:0]        free_rank;  // saturates at W
-  logic     [Entries-1:0][W-1:0] alloc_select;
-  logic     [Entries-1:0]        alloc;
-  logic     [Entries-1:0]        alloc_taken;  // the allocation if the group completes
-  tag_t     [Entries-1:0]        alloc_tag;
-  counter_t [Entries-1:0]        alloc_count;
+  // The k-th new register of the group takes the k-th entry free at the start of the cycle. The
+  // order of the free entries comes from registered bits alone and settles beside the matches,
+  // so only the late selects of the new registers run on to the entries.
+  localparam int unsigned Half = Entries / 2;
+
+  logic     [Entries-1:0]              free_start;
+  logic     [        W:0][  Entries:0] free_below;  // [m][e]: at least m free entries below e
+  logic     [        W:0][  Entries:0] upper_below;  // the same from the upper half
+  logic     [      W-1:0][Entries-1:0] free_pick;  // [k]: the k-th free entry
+  logic     [      W-1:0][      W-1:0] rank_select;  // [k][j]: new register j is the k-th
+  logic     [      W-1:0]              rank_taken;
+  tag_t     [      W-1:0]              rank_tag;
+  counter_t [      W-1:0]              rank_count;
+  counter_t [      W-1:0]              rank_capture;  // shares of the slots a snapshot keeps
+  logic     [Entries-1:0]              alloc;
+  logic     [Entries-1:0]              alloc_taken;  // the allocation if the group completes
+  tag_t     [Entries-1:0]              alloc_tag;
+  counter_t [Entries-1:0]              alloc_count;
+  counter_t [Entries-1:0]              alloc_capture;
 
   always_comb begin
-    count_t seen;
-    seen = '0;
     for (int e = 0; e < Entries; e++) begin
       free_start[e] = !valid_q[e] && !zombie_q[e];
-      free_rank[e]  = seen;
-      if (free_start[e] && seen != count_t'(W)) begin
-        seen = seen + count_t'(1);
-      end
+    end
+    // Each half counts from its own start, and the upper half then adds the count of the lower
+    // one, so no chain runs through all the entries.
+    free_below  = '0;
+    upper_below = '0;
+    for (int e = 0; e <= Entries; e++) begin
+      free_below[0][e]  = 1'b1;
+      upper_below[0][e] = 1'b1;
     end
     for (int e = 0; e < Entries; e++) begin
-      alloc_tag[e]   = '0;
-      alloc_count[e] = '0;
-      for (int j = 0; j < W; j++) begin
-        alloc_select[e][j] = free_start[e] && new_register[j]
-            && alloc_rank[j] == free_rank[e];
-        alloc_tag[e] |= share_tag[j] & {TagBits{alloc_select[e][j]}};
-        alloc_count[e] |= counter_t'(group_size[j]) & {CounterBits{alloc_select[e][j]}};
+      for (int m = 1; m <= W; m++) begin
+        if (e < Half) begin
+          free_below[m][e+1] = free_below[m][e] || (free_start[e] && free_below[m-1][e]);
+        end else begin
+          upper_below[m][e+1] = upper_below[m][e] || (free_start[e] && upper_below[m-1][e]);
+        end
       end
-      alloc_taken[e] = |alloc_select[e];
+    end
+    for (int e = Half + 1; e < Entries; e++) begin
+      for (int m = 1; m <= W; m++) begin
+        for (int t = 0; t <= m; t++) begin
+          free_below[m][e] |= free_below[t][Half] && upper_below[m-t][e];
+        end
+      end
+    end
+    for (int k = 0; k < W; k++) begin
+      for (int e = 0; e < Entries; e++) begin
+        free_pick[k][e] = free_start[e] && free_below[k][e] && !free_below[k+1][e];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < W; k++) begin
+      rank_tag[k]     = '0;
+      rank_count[k]   = '0;
+      rank_capture[k] = '0;
+      for (int j = 0; j < W; j++) begin
+        rank_select[k][j] = new_register[j] && alloc_rank[j] == count_t'(k);
+        rank_tag[k] |= share_tag[j] & {TagBits{rank_select[k][j]}};
+        rank_count[k] |= counter_t'(group_size[j]) & {CounterBits{rank_select[k][j]}};
+        rank_capture[k] |= counter_t'(capture_group_size[j]) & {CounterBits{rank_select[k][j]}};
+      end
+      rank_taken[k] = |rank_select[k];
+    end
+    for (int e = 0; e < Entries; e++) begin
+      alloc_taken[e]   = 1'b0;
+      alloc_tag[e]     = '0;
+      alloc_count[e]   = '0;
+      alloc_capture[e] = '0;
+      for (int k = 0; k < W; k++) begin
+        alloc_taken[e] |= free_pick[k][e] && rank_taken[k];
+        alloc_tag[e] |= rank_tag[k] & {TagBits{free_pick[k][e]}};
+        alloc_count[e] |= rank_count[k] & {CounterBits{free_pick[k][e]}};
+        alloc_capture[e] |= rank_capture[k] & {CounterBits{free_pick[k][e]}};
+      end
       alloc[e] = share_apply_i && alloc_taken[e];
     end
   end
@@ -450,35 +513,19 @@ module rmr_share_buffer
   // SNAPSHOT CONTENT
   // A snapshot holds the state just after its branch, so the shares of younger slots of the
   // group are left out. An entry that only younger slots allocate is not held at all.
-  logic     [      W-1:0] capture_port;
-  count_t   [      W-1:0] capture_group_size;
   logic     [Entries-1:0] capture_valid;
   counter_t [Entries-1:0] capture_count;
 
   always_comb begin
-    for (int i = 0; i < W; i++) begin
-      capture_port[i] = i <= 32'(snap_slot_i);
-    end
-    for (int j = 0; j < W; j++) begin
-      capture_group_size[j] = '0;
-      for (int k = 0; k < W; k++) begin
-        if (capture_port[k] && (k == j || same_register[k][j])) begin
-          capture_group_size[j] = capture_group_size[j] + count_t'(1);
-        end
-      end
-    end
     for (int e = 0; e < Entries; e++) begin
-      logic     [W-1:0] lanes;
-      counter_t         alloc_part;
-      alloc_part = '0;
+      logic [W-1:0] lanes;
       for (int i = 0; i < W; i++) begin
         lanes[i] = port_hit[i][e] && port_active[i] && capture_port[i];
-        alloc_part |= counter_t'(capture_group_size[i]) & {CounterBits{alloc_select[e][i]}};
       end
       // A capture comes only with a completing group, so it takes the allocation as made
       if (alloc_taken[e]) begin
-        capture_valid[e] = alloc_part != '0;
-        capture_count[e] = alloc_part;
+        capture_valid[e] = alloc_capture[e] != '0;
+        capture_count[e] = alloc_capture[e];
       end else begin
         capture_valid[e] = valid_d[e];
         capture_count[e] = referenced_q[e] + bias_q[e] + counter_t'(count_ones(lanes));
@@ -535,7 +582,8 @@ module rmr_share_buffer
   logic [       Entries-1:0] restore_frees;
   logic [       Entries-1:0] commit_named;
   logic [       Entries-1:0] commit_clear;
-  logic [       Entries-1:0] trim_frees;
+  logic [       Entries-1:0] trim_frees;  // as if the group does not complete
+  logic [       Entries-1:0] trim_kept;  // kept by the shares of a completing group
   logic                      zombie_frees;
   logic [ShareCountBits-1:0] free_entries_d;
 
@@ -564,37 +612,44 @@ module rmr_share_buffer
           && 32'(request_rank[i]) == 32'(referenced);
     end
     for (int e = 0; e < Entries; e++) begin
+      logic walked;
       logic shared;
+      walked = 1'b0;
       shared = 1'b0;
       for (int i = 0; i < W; i++) begin
-        shared |= port_hit[i][e] && port_active[i] && (unshare_valid_i[i] || share_apply_i);
+        walked |= port_hit[i][e] && unshare_valid_i[i];
+        shared |= port_hit[i][e] && port_active[i];
       end
-      trim_frees[e] = trim_select[e] && referenced_q[e] == counter_t'(1) && !shared
+      trim_frees[e] = trim_select[e] && referenced_q[e] == counter_t'(1) && !walked
           && !commit_named[e];
+      trim_kept[e] = trim_frees[e] && shared;
     end
     zombie_frees = zombie_taken_i && zombie_valid_o;
   end
 
-  // The matches settle late, so their counts join the early sum last.
+  // The matches settle late, so their counts join the early sum last. Both outcomes of the group
+  // are summed apart, so the late apply only selects.
   logic [ShareCountBits-1:0] early_count;
-  logic [ShareCountBits-1:0] late_gain;
-
   logic [ShareCountBits-1:0] kept_count;
+  logic [ShareCountBits-1:0] apply_count;
 
-  // The entries a restore frees are counted a cycle late, off the path from the restore select.
-  // The count then reads low for one cycle, in which the pipeline is empty.
-  logic [ShareCountBits-1:0] restore_gain_q;
-  logic [ShareCountBits-1:0] restore_gain_d;
+  // The entries a restore frees are registered and counted a cycle late, off the path from the
+  // restore select. The count then reads low for one cycle, in which the pipeline is empty.
+  logic [       Entries-1:0] restore_freed_q;
+  logic [             W-1:0] restore_kept_q;
+  logic [ShareCountBits-1:0] restore_gain;
 
   always_comb begin
-    restore_gain_d = ShareCountBits'($countones(restore_frees))
-        - ShareCountBits'($countones(restore_kept));
+    restore_gain = ShareCountBits'($countones(restore_freed_q))
+        - ShareCountBits'($countones(restore_kept_q));
     early_count = ShareCountBits'(
-        32'(free_entries_q) + 32'(restore_gain_q) + 32'(zombie_frees));
-    late_gain = ShareCountBits'($countones({commit_frees, walk_frees, trim_frees}));
-    kept_count = early_count + late_gain;
-    free_entries_d = share_apply_i ? kept_count - ShareCountBits'($countones(new_register))
-        : kept_count;
+        32'(free_entries_q) + 32'(restore_gain) + 32'(zombie_frees));
+    kept_count = early_count
+        + ShareCountBits'($countones({commit_frees, walk_frees, trim_frees}));
+    // The complement of the new registers counts W less their number.
+    apply_count = early_count - ShareCountBits'(W) + ShareCountBits'(
+        $countones({commit_frees, walk_frees, trim_frees & ~trim_kept, ~new_register}));
+    free_entries_d = share_apply_i ? apply_count : kept_count;
   end
 
   assign free_entries_o = free_entries_q;
@@ -605,25 +660,27 @@ module rmr_share_buffer
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q        <= '0;
-      zombie_q       <= '0;
-      referenced_q   <= '0;
-      committed_q    <= '0;
-      retired_q      <= '0;
-      bias_q         <= '0;
-      snap_valid_q   <= '0;
-      free_entries_q <= ShareCountBits'(Entries);
-      restore_gain_q <= '0;
+      valid_q         <= '0;
+      zombie_q        <= '0;
+      referenced_q    <= '0;
+      committed_q     <= '0;
+      retired_q       <= '0;
+      bias_q          <= '0;
+      snap_valid_q    <= '0;
+      free_entries_q  <= ShareCountBits'(Entries);
+      restore_freed_q <= '0;
+      restore_kept_q  <= '0;
     end else begin
-      valid_q        <= valid_d;
-      zombie_q       <= zombie_d;
-      referenced_q   <= referenced_d;
-      committed_q    <= committed_d;
-      retired_q      <= retired_d;
-      bias_q         <= bias_d;
-      snap_valid_q   <= snap_valid_d;
-      free_entries_q <= free_entries_d;
-      restore_gain_q <= restore_gain_d;
+      valid_q         <= valid_d;
+      zombie_q        <= zombie_d;
+      referenced_q    <= referenced_d;
+      committed_q     <= committed_d;
+      retired_q       <= retired_d;
+      bias_q          <= bias_d;
+      snap_valid_q    <= snap_valid_d;
+      free_entries_q  <= free_entries_d;
+      restore_freed_q <= restore_frees;
+      restore_kept_q  <= restore_kept;
     end
   end
 
@@ -720,7 +777,7 @@ module rmr_share_buffer
   end
 
   always_comb begin
-    free_count_wrong = 32'(free_entries_q) + 32'(restore_gain_q) != 32'($countones(free_start));
+    free_count_wrong = 32'(free_entries_q) + 32'(restore_gain) != 32'($countones(free_start));
     for (int e = 0; e < Entries; e++) begin
       tag_moved[e] = snap_held[e] && snap_held_q[e] && tag_q[e] != tag_last_q[e];
     end
