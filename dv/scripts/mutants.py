@@ -161,10 +161,10 @@ def pick_mutation(path, text):
 
 
 # CANDIDATE LINES
-def candidates(root):
+def candidates(root, only=None):
     control, other = [], []
     for path in sorted((root / "rtl").glob("*.sv")):
-        if path.name in SKIPPED_FILES:
+        if path.name in SKIPPED_FILES or (only and path.name not in only):
             continue
         in_assertions = False
         in_enum = False
@@ -279,7 +279,7 @@ def draw(args):
                 fallback = words[0]
                 break
 
-    control, other = candidates(root)
+    control, other = candidates(root, args.files)
     control = [entry for entry in control if tuple_of(entry) not in taken]
     other = [entry for entry in other if tuple_of(entry) not in taken]
 
@@ -519,6 +519,7 @@ def main():
     draw_parser = commands.add_parser("draw", help="add rows to the table")
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--test", help="test for lines of units without a testbench of their own")
+    draw_parser.add_argument("--files", nargs="+", help="draw only from these RTL files, for units added later")
     run_parser = commands.add_parser("run", help="run rows against their tests")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one test, in seconds")
