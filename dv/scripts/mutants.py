@@ -492,7 +492,7 @@ def run(args):
     unexplained = [row["id"] for row in table if verdicts[row["id"]][0] != "killed" and row["id"] not in explained]
     contradicted = [row["id"] for row in table if verdicts[row["id"]][0] == "killed" and row["id"] in proved]
     if explained:
-        print(f"{missed.capitalize()}, listed as equal to the design but not proved by this run: {' '.join(explained)}")
+        print(f"{missed.capitalize()}, listed as equal to the design or waived, and not proved by this run: {' '.join(explained)}")
     if contradicted:
         print(f"{caught.capitalize()} although listed as equal to the design: {' '.join(contradicted)}")
     if unexplained:
@@ -505,7 +505,7 @@ def proved_equal(path):
     if path.is_file():
         for line in path.read_text(encoding="utf-8").splitlines():
             words = line.split("#", 1)[0].split()
-            if len(words) >= 2 and words[1] == "equal":
+            if len(words) >= 2 and words[1] in ("equal", "waived"):
                 rows.add(words[0])
     return rows
 

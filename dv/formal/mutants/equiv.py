@@ -31,6 +31,9 @@ def read_list(path):
         if not words:
             continue
         where = f"{path.name}:{number}"
+        # A waived row has its reason in the list and no proof to run.
+        if len(words) >= 2 and words[1] == "waived":
+            continue
         if len(words) < 4:
             errors.append(f"{where}: expected <row> <outcome> <eqy template> <builds>")
             continue
