@@ -2,48 +2,56 @@
 module rmr_commit_map
   import rmr_pkg::*;
 #(
-  parameter rmr_cfg_t Cfg = RmrCfgDefault,
-  parameter type commit_req_t = logic,
-  parameter type log_entry_t = logic,
-  localparam int unsigned W         = Cfg.Width,
-  localparam int unsigned PregBits  = rmr_preg_bits(Cfg),
-  localparam int unsigned RowBits   = rmr_row_bits(Cfg),
-  localparam int unsigned CountBits = rmr_count_bits(Cfg)
+    parameter  rmr_cfg_t    Cfg          = RmrCfgDefault,
+    parameter  type         commit_req_t = logic,
+    parameter  type         log_entry_t  = logic,
+    parameter  type         pred_info_t  = logic,
+    parameter  type         train_req_t  = logic,
+    localparam int unsigned W            = Cfg.Width,
+    localparam int unsigned PregBits     = rmr_preg_bits(Cfg),
+    localparam int unsigned RowBits      = rmr_row_bits(Cfg),
+    localparam int unsigned CountBits    = rmr_count_bits(Cfg)
 ) (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                                     commit_valid_i,
-  output logic                                     commit_ready_o,
-  input  commit_req_t                              commit_req_i,
-  input  logic [RowBits-1:0]                       commit_row_i,
-  input  logic [CountBits-1:0]                     commit_slot_i,
+    input  logic                             commit_valid_i,
+    output logic                             commit_ready_o,
+    input  commit_req_t                      commit_req_i,
+    input  logic        [       RowBits-1:0] commit_row_i,
+    input  logic        [     CountBits-1:0] commit_slot_i,
+    input  logic        [Cfg.SeqRowBits-1:0] commit_seq_row_i,
 
-  output logic [RowBits-1:0]                       c1_row_o,
-  input  log_entry_t [W-1:0]                       c1_entry_i,
+    output logic       [RowBits-1:0] c1_row_o,
+    input  log_entry_t [      W-1:0] c1_entry_i,
+    input  pred_info_t               c1_pred_i,
 
-  output logic [W-1:0]                             int_release_valid_o,
-  output logic [W-1:0][PregBits-1:0]               int_release_preg_o,
-  output logic [CountBits-1:0]                     int_commit_pops_o,
-  output logic [W-1:0]                             fp_release_valid_o,
-  output logic [W-1:0][PregBits-1:0]               fp_release_preg_o,
-  output logic [CountBits-1:0]                     fp_commit_pops_o,
+    output logic [        W-1:0]               int_release_valid_o,
+    output logic [        W-1:0][PregBits-1:0] int_release_preg_o,
+    output logic [CountBits-1:0]               int_commit_pops_o,
+    output logic [        W-1:0]               fp_release_valid_o,
+    output logic [        W-1:0][PregBits-1:0] fp_release_preg_o,
+    output logic [CountBits-1:0]               fp_commit_pops_o,
 
-  output logic [W-1:0]                             share_commit_valid_o,
-  output logic [W-1:0]                             share_commit_fp_o,
-  output logic [W-1:0][PregBits-1:0]               share_commit_preg_o,
-  input  logic [W-1:0]                             share_commit_release_i,
-  output logic                                     share_retire_valid_o,
-  output logic                                     share_retire_fp_o,
-  output logic [PregBits-1:0]                      share_retire_preg_o,
-  input  logic                                     zombie_valid_i,
-  input  logic                                     zombie_fp_i,
-  input  logic [PregBits-1:0]                      zombie_preg_i,
-  output logic                                     zombie_taken_o,
+    output logic [       W-1:0]               share_commit_valid_o,
+    output logic [       W-1:0]               share_commit_fp_o,
+    output logic [       W-1:0][PregBits-1:0] share_commit_preg_o,
+    input  logic [       W-1:0]               share_commit_release_i,
+    output logic                              share_retire_valid_o,
+    output logic                              share_retire_fp_o,
+    output logic [PregBits-1:0]               share_retire_preg_o,
+    input  logic                              zombie_valid_i,
+    input  logic                              zombie_fp_i,
+    input  logic [PregBits-1:0]               zombie_preg_i,
+    output logic                              zombie_taken_o,
 
-  output logic [Cfg.IntArchRegs-1:0][PregBits-1:0] int_map_o,
-  output logic [Cfg.FpArchRegs-1:0][PregBits-1:0]  fp_map_o,
-  output logic                                     busy_o
+    output logic                       train_valid_o,
+    output train_req_t                 train_req_o,
+    output logic       [CountBits-1:0] train_dropped_o,
+
+    output logic [Cfg.IntArchRegs-1:0][PregBits-1:0] int_map_o,
+    output logic [ Cfg.FpArchRegs-1:0][PregBits-1:0] fp_map_o,
+    output logic                                     busy_o
 );
 
   localparam int unsigned IntArch = Cfg.IntArchRegs;
@@ -258,22 +266,188 @@ module rmr_commit_map
     logic unused_share;
 
     assign share_commit_valid_o = '0;
-    assign share_commit_fp_o    = '0;
-    assign share_commit_preg_o  = '0;
+    assign share_commit_fp_o = '0;
+    assign share_commit_preg_o = '0;
     assign share_retire_valid_o = 1'b0;
-    assign share_retire_fp_o    = 1'b0;
-    assign share_retire_preg_o  = '0;
-    assign int_zombie_lane      = '0;
-    assign fp_zombie_lane       = '0;
-    assign zombie_taken_o       = 1'b0;
-    assign unused_share         = ^{share_commit_release_i, zombie_valid_i, zombie_fp_i,
-                                    zombie_preg_i};
+    assign share_retire_fp_o = 1'b0;
+    assign share_retire_preg_o = '0;
+    assign int_zombie_lane = '0;
+    assign fp_zombie_lane = '0;
+    assign zombie_taken_o = 1'b0;
+    assign unused_share = ^{share_commit_release_i, zombie_valid_i, zombie_fp_i, zombie_preg_i};
   end
 
-  // Only the count is used here. PC, address and history feed predictor training, which
-  // this release does not build.
-  logic unused_commit_fields;
-  assign unused_commit_fields = ^commit_req_i;
+  // TRAINING
+  // One load and one store of each commit train the predictor, a cycle after C2. They are
+  // chosen in C1 from the row as the log returns it, so only their PC and addresses go on to
+  // C2. PC, address and history come with the request, because the log keeps none of them.
+  if (Cfg.MemByp) begin : g_train
+    localparam int unsigned SlotBits = rmr_slot_bits(Cfg);
+    localparam int unsigned SeqRowBits = Cfg.SeqRowBits;
+
+    logic [W-1:0][Cfg.PcBits-1:0] c1_pc_q;  // data, not reset
+    logic [W-1:0][Cfg.AddrBits-1:0] c1_addr_q;
+    logic [Cfg.HistBits-1:0] c1_history_q;
+    logic [SeqRowBits-1:0] c1_seq_row_q;
+    logic [W-1:0][Cfg.PcBits-1:0] c1_slot_pc;
+    logic [W-1:0][Cfg.AddrBits-1:0] c1_slot_addr;
+
+    always_ff @(posedge clk_i) begin
+      if (accept) begin
+        for (int i = 0; i < W; i++) begin
+          c1_pc_q[i]   <= commit_req_i.slot[i].pc;
+          c1_addr_q[i] <= commit_req_i.slot[i].addr;
+        end
+        c1_history_q <= commit_req_i.history;
+        c1_seq_row_q <= commit_seq_row_i;
+      end
+    end
+
+    // The request lists its µops in commit order, so field i belongs to slot first + i. This
+    // turn runs from flops beside the log read.
+    always_comb begin
+      for (int slot = 0; slot < W; slot++) begin
+        c1_slot_pc[slot]   = '0;
+        c1_slot_addr[slot] = '0;
+        for (int i = 0; i < W; i++) begin
+          if ({1'b0, c1_first_q} + (CountBits + 1)'(i) == (CountBits + 1)'(slot)) begin
+            c1_slot_pc[slot]   = c1_pc_q[i];
+            c1_slot_addr[slot] = c1_addr_q[i];
+          end
+        end
+      end
+    end
+
+    // Load and store choice
+    logic       [        W-1:0] c1_load;
+    logic       [        W-1:0] c1_store;
+    logic       [        W-1:0] c1_row_load;  // eligible loads of the whole row
+    logic       [        W-1:0] c1_load_pick;
+    logic       [        W-1:0] c1_row_first;
+    logic       [ SlotBits-1:0] c1_load_slot;
+    logic       [ SlotBits-1:0] c1_store_slot;
+    logic       [ SlotBits-1:0] c1_dropped_slot;  // youngest store but the trained one
+    logic                       c1_store_dropped;
+    logic       [CountBits-1:0] c1_load_count;
+    logic       [CountBits-1:0] c1_store_count;
+    logic                       c1_looked_up;
+    logic       [CountBits-1:0] c1_dropped;
+    train_req_t                 c1_req;
+
+    always_comb begin
+      for (int slot = 0; slot < W; slot++) begin
+        c1_row_load[slot] = c1_entry_i[slot].mem == RmrLogMemLoad;
+        c1_load[slot] = c1_commit[slot] && c1_row_load[slot];
+        c1_store[slot] = c1_commit[slot] && (c1_entry_i[slot].mem == RmrLogMemStore
+            || c1_entry_i[slot].mem == RmrLogMemStoreOther);
+      end
+
+      c1_load_pick = '0;
+      c1_row_first = '0;
+      c1_load_slot = '0;
+      for (int slot = W - 1; slot >= 0; slot--) begin
+        if (c1_load[slot]) begin
+          c1_load_pick = W'(1) << slot;
+          c1_load_slot = SlotBits'(slot);
+        end
+        if (c1_row_load[slot]) c1_row_first = W'(1) << slot;
+      end
+
+      c1_store_slot    = '0;
+      c1_dropped_slot  = '0;
+      c1_store_dropped = 1'b0;
+      c1_load_count    = '0;
+      c1_store_count   = '0;
+      for (int slot = 0; slot < W; slot++) begin
+        if (c1_store[slot]) begin
+          c1_store_dropped = c1_store_count != '0;
+          c1_dropped_slot  = c1_store_slot;
+          c1_store_slot    = SlotBits'(slot);
+        end
+        c1_load_count  = c1_load_count + CountBits'(c1_load[slot]);
+        c1_store_count = c1_store_count + CountBits'(c1_store[slot]);
+      end
+
+      // The row's lookup fields belong to its oldest eligible load, which a split commit of
+      // the row may have trained already.
+      c1_looked_up = (c1_load_pick == c1_row_first) && (c1_load != '0);
+
+      c1_dropped = c1_load_count + c1_store_count - CountBits'(c1_load != '0)
+          - CountBits'(c1_store != '0);
+
+      c1_req = '0;
+      c1_req.load_valid = c1_load != '0;
+      c1_req.load_fp = c1_entry_i[c1_load_slot].rd_fp;
+      c1_req.load_seq = {c1_seq_row_q, c1_load_slot};
+      c1_req.load_pc = c1_slot_pc[c1_load_slot];
+      c1_req.load_addr = c1_slot_addr[c1_load_slot];
+      c1_req.history = c1_history_q;
+      c1_req.info = c1_looked_up ? c1_pred_i : '0;
+      c1_req.store_valid = c1_store != '0;
+      c1_req.store_wide = c1_entry_i[c1_store_slot].mem == RmrLogMemStore;
+      c1_req.store_fp = c1_entry_i[c1_store_slot].rd_fp;
+      c1_req.store_seq = {c1_seq_row_q, c1_store_slot};
+      c1_req.store_addr = c1_slot_addr[c1_store_slot];
+      c1_req.store_younger = c1_store_slot > c1_load_slot;
+      c1_req.store_dropped = c1_store_dropped;
+      c1_req.dropped_seq = {c1_seq_row_q, c1_dropped_slot};
+    end
+
+    // C2 and request registers
+    // Only the valid bits and drop counts are reset. The rest is data, written only with a
+    // request.
+    logic                       c2_load_valid_q;
+    logic                       c2_store_valid_q;
+    logic       [CountBits-1:0] c2_dropped_q;
+    train_req_t                 c2_req_q;  // data, not reset
+    logic                       load_valid_q;
+    logic                       store_valid_q;
+    logic       [CountBits-1:0] dropped_q;
+    train_req_t                 req_q;  // data, not reset
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        c2_load_valid_q  <= 1'b0;
+        c2_store_valid_q <= 1'b0;
+        c2_dropped_q     <= '0;
+        load_valid_q     <= 1'b0;
+        store_valid_q    <= 1'b0;
+        dropped_q        <= '0;
+      end else begin
+        c2_load_valid_q  <= c1_req.load_valid;
+        c2_store_valid_q <= c1_req.store_valid;
+        c2_dropped_q     <= c1_dropped;
+        load_valid_q     <= c2_load_valid_q;
+        store_valid_q    <= c2_store_valid_q;
+        dropped_q        <= c2_dropped_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (c1_req.load_valid || c1_req.store_valid) begin
+        c2_req_q <= c1_req;
+      end
+      if (c2_load_valid_q || c2_store_valid_q) begin
+        req_q <= c2_req_q;
+      end
+    end
+
+    always_comb begin
+      train_req_o             = req_q;
+      train_req_o.load_valid  = load_valid_q;
+      train_req_o.store_valid = store_valid_q;
+    end
+
+    assign train_valid_o   = load_valid_q || store_valid_q;
+    assign train_dropped_o = dropped_q;
+  end else begin : g_no_train
+    logic unused_train;
+
+    assign train_valid_o   = 1'b0;
+    assign train_req_o     = '0;
+    assign train_dropped_o = '0;
+    assign unused_train    = ^{commit_req_i, commit_seq_row_i, c1_pred_i};
+  end
 
   // ASSERTIONS
   a_commit_count :
@@ -320,9 +494,39 @@ module rmr_commit_map
       && (!fp_release_valid_o[slot] || c2_fp_write[slot] || fp_zombie_lane[slot]));
   end
 
+  // Log entries of stores and loads
+  if (Cfg.MemByp) begin : g_mem_check
+    logic [CountBits:0] train_total;  // dropped and trained µops of one commit
+
+    assign train_total = {1'b0, train_dropped_o} + (CountBits + 1)'(train_req_o.load_valid)
+        + (CountBits + 1)'(train_req_o.store_valid);
+
+    for (genvar slot = 0; slot < W; slot++) begin : g_slot
+      a_store_entry :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(c2_commit_q[slot] && (c2_entry_q[slot].mem == RmrLogMemStore
+                                || c2_entry_q[slot].mem == RmrLogMemStoreOther))
+        || (!c2_entry_q[slot].rd_valid && !c2_entry_q[slot].alloc && !c2_entry_q[slot].share));
+
+      a_load_entry :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(c2_commit_q[slot] && c2_entry_q[slot].mem == RmrLogMemLoad) || c2_entry_q[slot].rd_valid);
+    end
+
+    a_train_total :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) train_total <= (CountBits + 1)'(W));
+  end else begin : g_no_mem_check
+    for (genvar slot = 0; slot < W; slot++) begin : g_slot
+      a_no_mem :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !c2_commit_q[slot] || c2_entry_q[slot].mem == RmrLogMemNone);
+    end
+  end
+
   a_zombie_one_lane :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0({int_zombie_lane, fp_zombie_lane}) && (!zombie_taken_o || zombie_valid_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {int_zombie_lane, fp_zombie_lane}
+  ) && (!zombie_taken_o || zombie_valid_i));
 
   a_zombie_not_p0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

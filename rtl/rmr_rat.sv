@@ -141,6 +141,8 @@ module rmr_rat
   localparam int unsigned FpArch = Cfg.FpArchRegs;
   localparam int unsigned Ports = 4 * W;
   localparam bit Sharing = rmr_sharing(Cfg);
+  localparam int unsigned DistBits = rmr_dist_bits(Cfg);
+  localparam int unsigned SeqBits = rmr_seq_bits(Cfg);
 
   // INTERNAL TYPES
   typedef struct packed {
@@ -169,9 +171,37 @@ module rmr_rat
     logic [ArchBits-1:0] rd;
     logic                alloc;     // took a register from its free list
     logic                share;     // shares new_preg through a buffer entry
-    logic [PregBits-1:0] new_preg;
+    rmr_log_mem_e        mem;
+    logic [PregBits-1:0] new_preg;  // a store's data register for a store
     logic [PregBits-1:0] old_preg;
   } log_entry_t;
+
+  typedef struct packed {
+    logic                lookup;     // the group was looked up
+    rmr_provider_e       provider;
+    logic [1:0]          conf;
+    logic [DistBits-1:0] dist_row;
+    logic [SlotBits-1:0] dist_slot;
+    logic                mismatch;   // first group after a bypass mismatch
+  } pred_info_t;
+
+  typedef struct packed {
+    logic                    load_valid;
+    logic                    load_fp;
+    logic [SeqBits-1:0]      load_seq;       // sequence row and slot
+    logic [Cfg.PcBits-1:0]   load_pc;
+    logic [Cfg.AddrBits-1:0] load_addr;
+    logic [Cfg.HistBits-1:0] history;
+    pred_info_t              info;           // lookup only for the row's looked-up load
+    logic                    store_valid;
+    logic                    store_wide;     // sd or fsd
+    logic                    store_fp;
+    logic [SeqBits-1:0]      store_seq;
+    logic [Cfg.AddrBits-1:0] store_addr;
+    logic                    store_younger;  // than the load, with both valid
+    logic                    store_dropped;  // the row had other stores
+    logic [SeqBits-1:0]      dropped_seq;    // youngest of them
+  } train_req_t;
 
   // NETS
   decode_req_t                                    r1_group;
@@ -276,6 +306,28 @@ module rmr_rat
   logic        [     PregBits-1:0]                zombie_preg;
   logic                                           zombie_taken;
 
+  logic                                           lookup;
+  logic                                           lookup_first;
+  logic                                           lookup_load;
+  logic        [       Cfg.PcBits-1:0]            lookup_pc;
+  logic        [     Cfg.HistBits-1:0]            lookup_history;
+  logic        [      RowBits-1:0]                r1_row;
+  logic                                           pred_valid;
+  logic                                           pred_confident;
+  pred_info_t                                     pred_info;
+  logic        [      RowBits-1:0]                pred_row;
+  logic        [      RowBits-1:0]                prod_row;
+  log_entry_t  [            W-1:0]                prod_entry;
+  pred_info_t                                     log_alloc_pred;
+  pred_info_t                                     c1_pred;
+  logic        [   Cfg.SeqRowBits-1:0]            commit_seq_row;
+  logic                                           train_valid;
+  train_req_t                                     train_req;
+  logic        [    CountBits-1:0]                commit_train_dropped;
+  logic        [    CountBits-1:0]                pred_train_dropped;
+  logic        [    CountBits-1:0]                train_dropped;
+  logic                                           mismatch;
+
   // FRONT OF THE PIPELINE
   rmr_group_decode #(
       .Cfg         (Cfg),
@@ -292,7 +344,8 @@ module rmr_rat
       .dispatch_rsp_t(dispatch_rsp_t),
       .event_t       (event_t),
       .dec_slot_t    (dec_slot_t),
-      .log_entry_t   (log_entry_t)
+      .log_entry_t   (log_entry_t),
+      .pred_info_t   (pred_info_t)
   ) u_rename_pipe (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -302,6 +355,18 @@ module rmr_rat
       .dispatch_valid_o   (dispatch_valid_o),
       .dispatch_ready_i   (dispatch_ready_i),
       .dispatch_rsp_o     (dispatch_rsp_o),
+      .lookup_o           (lookup),
+      .lookup_first_o     (lookup_first),
+      .lookup_load_o      (lookup_load),
+      .lookup_pc_o        (lookup_pc),
+      .lookup_history_o   (lookup_history),
+      .r1_row_o           (r1_row),
+      .pred_valid_i       (pred_valid),
+      .pred_confident_i   (pred_confident),
+      .pred_info_i        (pred_info),
+      .pred_row_i         (pred_row),
+      .prod_row_o         (prod_row),
+      .prod_entry_i       (prod_entry),
       .r1_group_o         (r1_group),
       .r1_dec_i           (r1_dec),
       .map_read_fp_o      (map_read_fp),
@@ -341,12 +406,18 @@ module rmr_rat
       .log_alloc_o        (log_alloc),
       .log_alloc_len_o    (log_alloc_len),
       .log_alloc_entry_o  (log_alloc_entry),
+      .log_alloc_pred_o   (log_alloc_pred),
       .tail_row_i         (tail_row),
       .row_avail_i        (row_avail),
+      .commit_row_i       (commit_row),
+      .commit_slot_i      (commit_slot),
+      .row_len_i          (row_len),
       .kill_i             (rec_kill),
       .rec_busy_i         (rec_busy),
       .rec_busy_next_i    (rec_busy_next),
       .walk_cycle_i       (rec_walk_cycle),
+      .mismatch_i         (mismatch),
+      .train_dropped_i    (train_dropped),
       .event_o            (event_o)
   );
 
@@ -436,13 +507,15 @@ module rmr_rat
   // ROWS
   rmr_rename_log #(
       .Cfg        (Cfg),
-      .log_entry_t(log_entry_t)
+      .log_entry_t(log_entry_t),
+      .pred_info_t(pred_info_t)
   ) u_rename_log (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .alloc_i       (log_alloc),
       .alloc_len_i   (log_alloc_len),
       .alloc_entry_i (log_alloc_entry),
+      .alloc_pred_i  (log_alloc_pred),
       .tail_row_o    (tail_row),
       .row_avail_o   (row_avail),
       .rows_used_o   (rows_used),
@@ -450,8 +523,12 @@ module rmr_rat
       .commit_count_i(commit_req_i.count),
       .commit_row_o  (commit_row),
       .commit_slot_o (commit_slot),
+      .commit_seq_row_o(commit_seq_row),
       .c1_row_i      (c1_row),
       .c1_entry_o    (c1_entry),
+      .c1_pred_o     (c1_pred),
+      .prod_row_i    (prod_row),
+      .prod_entry_o  (prod_entry),
       .walk_row_i    (walk_row),
       .walk_row_next_i(walk_row_next),
       .walk_entry_o  (walk_entry),
@@ -466,7 +543,9 @@ module rmr_rat
   rmr_commit_map #(
       .Cfg         (Cfg),
       .commit_req_t(commit_req_t),
-      .log_entry_t (log_entry_t)
+      .log_entry_t (log_entry_t),
+      .pred_info_t (pred_info_t),
+      .train_req_t (train_req_t)
   ) u_commit_map (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -475,8 +554,10 @@ module rmr_rat
       .commit_req_i       (commit_req_i),
       .commit_row_i       (commit_row),
       .commit_slot_i      (commit_slot),
+      .commit_seq_row_i   (commit_seq_row),
       .c1_row_o           (c1_row),
       .c1_entry_i         (c1_entry),
+      .c1_pred_i          (c1_pred),
       .int_release_valid_o(int_release_valid),
       .int_release_preg_o (int_release_preg),
       .int_commit_pops_o  (int_commit_pops),
@@ -496,7 +577,10 @@ module rmr_rat
       .zombie_taken_o     (zombie_taken),
       .int_map_o          (commit_int_map),
       .fp_map_o           (commit_fp_map),
-      .busy_o             (commit_busy)
+      .busy_o             (commit_busy),
+      .train_valid_o      (train_valid),
+      .train_req_o        (train_req),
+      .train_dropped_o    (commit_train_dropped)
   );
 
   // RECOVERY
@@ -547,8 +631,47 @@ module rmr_rat
       .cut_o          (cut),
       .cut_row_o      (cut_row),
       .cut_len_o      (cut_len),
-      .walk_cycle_o   (rec_walk_cycle)
+      .walk_cycle_o   (rec_walk_cycle),
+      .mismatch_o     (mismatch)
   );
+
+  // BYPASS PREDICTION
+  if (Cfg.MemByp) begin : gen_pred
+    rmr_bypass_pred #(
+        .Cfg        (Cfg),
+        .pred_info_t(pred_info_t),
+        .train_req_t(train_req_t)
+    ) u_bypass_pred (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .lookup_i        (lookup),
+        .lookup_first_i  (lookup_first),
+        .lookup_load_i   (lookup_load),
+        .lookup_pc_i     (lookup_pc),
+        .lookup_history_i(lookup_history),
+        .r1_row_i        (r1_row),
+        .pred_valid_o    (pred_valid),
+        .pred_confident_o(pred_confident),
+        .pred_info_o     (pred_info),
+        .pred_row_o      (pred_row),
+        .train_valid_i   (train_valid),
+        .train_req_i     (train_req),
+        .train_dropped_o (pred_train_dropped)
+    );
+
+    assign train_dropped = commit_train_dropped + pred_train_dropped;
+  end else begin : gen_no_pred
+    logic pred_unused;  // lookups and training that no predictor takes
+
+    assign pred_unused = ^{lookup, lookup_first, lookup_load, lookup_pc, lookup_history, r1_row,
+                           train_valid, train_req, commit_train_dropped, pred_train_dropped};
+    assign pred_valid         = 1'b0;
+    assign pred_confident     = 1'b0;
+    assign pred_info          = '0;
+    assign pred_row           = '0;
+    assign pred_train_dropped = '0;
+    assign train_dropped      = '0;
+  end
 
   // SHARING
   if (Sharing) begin : gen_share

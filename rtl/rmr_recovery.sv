@@ -2,66 +2,67 @@
 module rmr_recovery
   import rmr_pkg::*;
 #(
-  parameter rmr_cfg_t Cfg = RmrCfgDefault,
-  parameter type resolve_req_t = logic,
-  parameter type flush_req_t = logic,
-  parameter type log_entry_t = logic,
-  localparam int unsigned W            = Cfg.Width,
-  localparam int unsigned PregBits     = rmr_preg_bits(Cfg),
-  localparam int unsigned ArchBits     = rmr_arch_bits(Cfg),
-  localparam int unsigned RowBits      = rmr_row_bits(Cfg),
-  localparam int unsigned SlotBits     = rmr_slot_bits(Cfg),
-  localparam int unsigned CountBits    = rmr_count_bits(Cfg),
-  localparam int unsigned SnapBits     = rmr_snap_bits(Cfg),
-  localparam int unsigned RowCountBits = rmr_row_count_bits(Cfg)
+    parameter  rmr_cfg_t    Cfg           = RmrCfgDefault,
+    parameter  type         resolve_req_t = logic,
+    parameter  type         flush_req_t   = logic,
+    parameter  type         log_entry_t   = logic,
+    localparam int unsigned W             = Cfg.Width,
+    localparam int unsigned PregBits      = rmr_preg_bits(Cfg),
+    localparam int unsigned ArchBits      = rmr_arch_bits(Cfg),
+    localparam int unsigned RowBits       = rmr_row_bits(Cfg),
+    localparam int unsigned SlotBits      = rmr_slot_bits(Cfg),
+    localparam int unsigned CountBits     = rmr_count_bits(Cfg),
+    localparam int unsigned SnapBits      = rmr_snap_bits(Cfg),
+    localparam int unsigned RowCountBits  = rmr_row_count_bits(Cfg)
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic [1:0]                 resolve_valid_i,
-  output logic [1:0]                 resolve_ready_o,
-  input  resolve_req_t [1:0]         resolve_req_i,
-  input  logic                       flush_valid_i,
-  output logic                       flush_ready_o,
-  input  flush_req_t                 flush_req_i,
+    input  logic         [1:0] resolve_valid_i,
+    output logic         [1:0] resolve_ready_o,
+    input  resolve_req_t [1:0] resolve_req_i,
+    input  logic               flush_valid_i,
+    output logic               flush_ready_o,
+    input  flush_req_t         flush_req_i,
+    output logic               mismatch_o,
 
-  input  logic [RowBits-1:0]         tail_row_i,
-  input  logic [RowCountBits-1:0]    rows_used_i,
-  input  logic [RowBits-1:0]         commit_row_i,
-  input  logic [CountBits-1:0]       commit_slot_i,
-  input  logic                       commit_busy_i,
+    input logic [     RowBits-1:0] tail_row_i,
+    input logic [RowCountBits-1:0] rows_used_i,
+    input logic [     RowBits-1:0] commit_row_i,
+    input logic [   CountBits-1:0] commit_slot_i,
+    input logic                    commit_busy_i,
 
-  output logic [Cfg.Snapshots-1:0]   snap_free_o,
-  input  logic                       snap_capture_i,
-  input  logic [SnapBits-1:0]        snap_id_i,
-  input  logic [RowBits-1:0]         snap_row_i,
-  input  logic [SlotBits-1:0]        snap_slot_i,
+    output logic [Cfg.Snapshots-1:0] snap_free_o,
+    input  logic                     snap_capture_i,
+    input  logic [     SnapBits-1:0] snap_id_i,
+    input  logic [      RowBits-1:0] snap_row_i,
+    input  logic [     SlotBits-1:0] snap_slot_i,
 
-  output logic [RowBits-1:0]         walk_row_o,
-  output logic [RowBits-1:0]         walk_row_next_o,  // read a cycle ahead by the log
-  input  log_entry_t [W-1:0]         walk_entry_i,
-  input  logic [Cfg.RobRows-1:0][CountBits-1:0] row_len_i,
-  input  logic [Cfg.RobRows-1:0]     row_share_i,
+    output logic [RowBits-1:0] walk_row_o,
+    output logic [RowBits-1:0] walk_row_next_o,  // read a cycle ahead by the log
+    input log_entry_t [W-1:0] walk_entry_i,
+    input logic [Cfg.RobRows-1:0][CountBits-1:0] row_len_i,
+    input logic [Cfg.RobRows-1:0] row_share_i,
 
-  output logic                       kill_o,
-  output logic                       busy_o,
-  output logic                       busy_next_o,
-  output logic                       restore_o,
-  output logic [SnapBits-1:0]        restore_id_o,
-  output logic [W-1:0]               undo_valid_o,
-  output logic [W-1:0]               undo_fp_o,
-  output logic [W-1:0][ArchBits-1:0] undo_arch_o,
-  output logic [W-1:0][PregBits-1:0] undo_preg_o,
-  output logic [CountBits-1:0]       int_return_o,
-  output logic [CountBits-1:0]       fp_return_o,
-  output logic [W-1:0]               unshare_valid_o,
-  output logic [W-1:0]               unshare_fp_o,
-  output logic [W-1:0][PregBits-1:0] unshare_preg_o,
-  output logic                       copy_o,
-  output logic                       cut_o,
-  output logic [RowBits-1:0]         cut_row_o,
-  output logic [CountBits-1:0]       cut_len_o,
-  output logic                       walk_cycle_o
+    output logic                               kill_o,
+    output logic                               busy_o,
+    output logic                               busy_next_o,
+    output logic                               restore_o,
+    output logic [ SnapBits-1:0]               restore_id_o,
+    output logic [        W-1:0]               undo_valid_o,
+    output logic [        W-1:0]               undo_fp_o,
+    output logic [        W-1:0][ArchBits-1:0] undo_arch_o,
+    output logic [        W-1:0][PregBits-1:0] undo_preg_o,
+    output logic [CountBits-1:0]               int_return_o,
+    output logic [CountBits-1:0]               fp_return_o,
+    output logic [        W-1:0]               unshare_valid_o,
+    output logic [        W-1:0]               unshare_fp_o,
+    output logic [        W-1:0][PregBits-1:0] unshare_preg_o,
+    output logic                               copy_o,
+    output logic                               cut_o,
+    output logic [  RowBits-1:0]               cut_row_o,
+    output logic [CountBits-1:0]               cut_len_o,
+    output logic                               walk_cycle_o
 );
 
   localparam int unsigned Snaps = Cfg.Snapshots;
@@ -194,6 +195,9 @@ module rmr_recovery
   end
 
   assign kill_o = accept;
+
+  // A mismatch flush counts only when it wins the cycle and is accepted.
+  assign mismatch_o = Cfg.MemByp & accept & pick_flush & (flush_req_i.kind == RmrFlushMismatch);
 
   // RESOLVED SNAPSHOTS
   // A resolve of a squashed branch needs no test of its own. Its snapshot is
@@ -518,7 +522,9 @@ module rmr_recovery
   // ASSERTIONS
   a_walk_len_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == RecWalk |-> walk_len_q == row_len(row_len_i, walk_row_q))
+    state_q == RecWalk |-> walk_len_q == row_len(
+      row_len_i, walk_row_q
+  ))
   else $error("walk length read ahead differs from the row's length");
 
   logic in_reset;
@@ -608,7 +614,6 @@ module rmr_recovery
     share_walk |-> state_q == RecException && !commit_busy_i && !accept && !restore_o && !cut_o);
 
   a_share_walk_row :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-    share_walk |-> row_share_i[walk_row_q]);
+  assert property (@(posedge clk_i) disable iff (in_reset) share_walk |-> row_share_i[walk_row_q]);
 
 endmodule

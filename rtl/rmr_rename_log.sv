@@ -4,6 +4,7 @@ module rmr_rename_log
 #(
   parameter rmr_cfg_t Cfg = RmrCfgDefault,
   parameter type log_entry_t = logic,
+  parameter type pred_info_t = logic,
   localparam int unsigned W            = Cfg.Width,
   localparam int unsigned RowBits      = rmr_row_bits(Cfg),
   localparam int unsigned CountBits    = rmr_count_bits(Cfg),
@@ -15,6 +16,7 @@ module rmr_rename_log
   input  logic                    alloc_i,
   input  logic [CountBits-1:0]    alloc_len_i,
   input  log_entry_t [W-1:0]      alloc_entry_i,
+  input  pred_info_t              alloc_pred_i,
   output logic [RowBits-1:0]      tail_row_o,
   output logic                    row_avail_o,
   output logic [RowCountBits-1:0] rows_used_o,
@@ -23,9 +25,14 @@ module rmr_rename_log
   input  logic [CountBits-1:0]    commit_count_i,
   output logic [RowBits-1:0]      commit_row_o,
   output logic [CountBits-1:0]    commit_slot_o,
+  output logic [Cfg.SeqRowBits-1:0] commit_seq_row_o,
 
   input  logic [RowBits-1:0]      c1_row_i,
   output log_entry_t [W-1:0]      c1_entry_o,
+  output pred_info_t              c1_pred_o,
+
+  input  logic [RowBits-1:0]      prod_row_i,
+  output log_entry_t [W-1:0]      prod_entry_o,
 
   input  logic [RowBits-1:0]      walk_row_i,
   input  logic [RowBits-1:0]      walk_row_next_i,
@@ -41,12 +48,14 @@ module rmr_rename_log
   localparam int unsigned Rows = Cfg.RobRows;
   localparam bit Sharing = rmr_sharing(Cfg);
 
-  // Builds without sharing keep no share flag. It is masked at the write and at every read,
-  // so its storage has no load and is removed by synthesis.
+  // Builds without sharing keep no share flag, and builds without bypass no memory kind. They
+  // are masked at the write and at every read, so their storage has no load and is removed by
+  // synthesis.
   function automatic log_entry_t kept_fields();
     log_entry_t mask;
     mask       = '1;
     mask.share = Sharing;
+    mask.mem   = Cfg.MemByp ? rmr_log_mem_e'('1) : RmrLogMemNone;
     return mask;
   endfunction
 
@@ -58,6 +67,7 @@ module rmr_rename_log
 
   // STATE
   log_entry_t [Rows-1:0][W-1:0] entry_q;  // data, not reset
+  pred_info_t [Rows-1:0] pred_q;  // data, not reset
   logic [Rows-1:0][CountBits-1:0] len_q;
   logic [RowBits-1:0] tail_q;
   logic [RowBits-1:0] commit_row_q;
@@ -130,6 +140,28 @@ module rmr_rename_log
     end
   end
 
+  // COMMIT SEQUENCE ROW
+  if (Cfg.MemByp) begin : g_seq
+    logic [Cfg.SeqRowBits-1:0] seq_row_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        seq_row_q <= '0;
+      end else if (commit_row_free) begin
+        seq_row_q <= seq_row_q + 1'b1;
+      end
+    end
+
+    assign commit_seq_row_o = seq_row_q;
+  end else begin : g_no_seq
+    assign commit_seq_row_o = '0;
+  end
+
+  if (!Cfg.MemByp) begin : g_no_pred_input
+    logic unused_pred;
+    assign unused_pred = ^alloc_pred_i;
+  end
+
   // ROWS
   log_entry_t [W-1:0] alloc_kept;
   logic               alloc_share;  // the group makes a share
@@ -180,6 +212,16 @@ module rmr_rename_log
     end else begin : g_no_share
       assign row_share_o[row] = 1'b0;
     end
+
+    if (Cfg.MemByp) begin : g_pred
+      always_ff @(posedge clk_i) begin
+        if (alloc_here) begin
+          pred_q[row] <= alloc_pred_i;
+        end
+      end
+    end else begin : g_no_pred
+      assign pred_q[row] = '0;
+    end
   end
 
   // OUTPUTS
@@ -196,12 +238,27 @@ module rmr_rename_log
   always_comb begin
     commit_len = '0;
     c1_entry_o = '0;
+    c1_pred_o  = '0;
     for (int row = 0; row < Rows; row++) begin
       commit_len |= len_q[row] & {CountBits{commit_row_q == RowBits'(row)}};
       c1_entry_o |= entry_q[row] & {$bits(entry_q[row]) {c1_row_i == RowBits'(row)}};
+      c1_pred_o  |= pred_q[row] & {$bits(pred_q[row]) {c1_row_i == RowBits'(row)}};
     end
     for (int i = 0; i < W; i++) begin
       c1_entry_o[i] &= Kept;
+    end
+  end
+
+  // Producer row for R1, read whole because R2 picks the slot late
+  always_comb begin
+    prod_entry_o = '0;
+    if (Cfg.MemByp) begin
+      for (int row = 0; row < Rows; row++) begin
+        prod_entry_o |= entry_q[row] & {$bits(entry_q[row]) {prod_row_i == RowBits'(row)}};
+      end
+      for (int i = 0; i < W; i++) begin
+        prod_entry_o[i] &= Kept;
+      end
     end
   end
 
@@ -299,6 +356,18 @@ module rmr_rename_log
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !alloc_i || !alloc_entry_i[i].share
           || (alloc_entry_i[i].rd_valid && !alloc_entry_i[i].alloc));
+
+    // Readers of the log gate on these fields, so a store's data register in new_preg is
+    // never taken for a mapping.
+    a_store_no_mapping :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !alloc_i || !(alloc_entry_i[i].mem inside {RmrLogMemStore, RmrLogMemStoreOther})
+          || (!alloc_entry_i[i].rd_valid && !alloc_entry_i[i].alloc && !alloc_entry_i[i].share
+              && alloc_entry_i[i].old_preg == '0));
+
+    a_mem_only_with_bypass :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !alloc_i || Cfg.MemByp || alloc_entry_i[i].mem == RmrLogMemNone);
   end
 
 endmodule

@@ -26,8 +26,18 @@ module rmr_rename_r1
     input logic                              r2_valid_i,
     input stage_group_t                      r2_group_i,
     input stage_move_t                       r2_move_i,
-    input logic         [     CountBits-1:0] share_offers_i,       // shares R2 offers this cycle
+    input logic         [     CountBits-1:0] share_offers_i,        // shares R2 offers this cycle
     input logic         [ShareCountBits-1:0] share_free_entries_i,
+    input logic         [             W-1:0] r2_zero_i,             // other p0 results of R2
+
+    // Final rs2 pointers, for a store that a bypass names in the group
+    output logic [W-1:0]               value_link_o,
+    output logic [W-1:0]               value_last_o,
+    output logic [W-1:0][SlotBits-1:0] value_slot_o,
+    output logic [W-1:0][PregBits-1:0] value_map_preg_o,
+    output logic [W-1:0]               value_zero_o,
+    output logic                       bypass_fits_o,     // a share after the moves fits
+    input  logic [W-1:0]               bypass_i,          // the load taking a value register
 
     output stage_group_t group_o,
     output stage_move_t  move_o
@@ -119,6 +129,52 @@ module rmr_rename_r1
     end
   end
 
+  // P0 OPERANDS
+  // The group in R2 completes in this cycle, and its p0 results are its
+  // zero idioms, its unshared eliminated moves and a bypass of p0.
+  logic [W-1:0][Operands-1:0] seen;  // written by the group in R2
+  logic [W-1:0]               zero_idioms;
+  logic [W-1:0]               r2_zero;  // slots of R2 whose result is p0
+  logic [W-1:0][Operands-1:0] direct_zero;  // direct pointer reads p0
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      zero_idioms[i] = dec_i[i].zero_idiom;
+      r2_zero[i] = r2_group_i.slot[i].zero_idiom | r2_zero_i[i]
+                 | (r2_move_i.slot[i].elim & ~r2_move_i.slot[i].share);
+    end
+
+    for (int i = 0; i < W; i++) begin
+      for (int j = 0; j < Operands; j++) begin
+        seen[i][j] = r2_match[i][j] != '0;
+        if (operand_link[i][j]) begin
+          direct_zero[i][j] = (writer[i][j] & zero_idioms) != '0;
+        end else if (seen[i][j]) begin
+          direct_zero[i][j] = (r2_match[i][j] & r2_zero) != '0;
+        end else begin
+          direct_zero[i][j] = map_read_preg_i[Operands*i+j] == '0;
+        end
+        direct_zero[i][j] &= ~operand_fp[i][j];
+      end
+    end
+  end
+
+  // FREE ENTRIES
+  // Q + k > F, with k counted from one
+  logic [SumBits-1:0] room;
+  logic [W:0] room_is;  // one-hot free entries left, 0 if none
+  logic [W:0] moves_counted;  // thermometer of the moves counted for entries
+
+  always_comb begin
+    room = SumBits'(share_free_entries_i) - SumBits'(share_offers_i);
+    for (int n = 0; n <= W; n++) begin
+      room_is[n] = $signed(room) <= $signed(SumBits'(0)) ? n == 0 : room == SumBits'(n);
+    end
+  end
+
+  // The bypass is counted after every move of its group.
+  assign bypass_fits_o = (moves_counted & room_is) == '0;
+
   // FINAL POINTERS AND MOVES
   logic [W-1:0][Operands-1:0]               final_link;
   logic [W-1:0][Operands-1:0]               final_last;
@@ -126,11 +182,9 @@ module rmr_rename_r1
   logic [W-1:0][Operands-1:0][PregBits-1:0] final_map_preg;
   logic [W-1:0]                             eliminated;
   logic [W-1:0]                             covered;  // kept moves within the free entries
+  logic [W-1:0][Operands-1:0]               final_zero;
 
   if (Cfg.MovElim) begin : gen_chain
-    logic [W-1:0][Operands-1:0] seen;  // written by the group in R2
-    logic [W-1:0] zero_idioms;
-    logic [W-1:0] r2_zero;  // slots of R2 whose result is p0
     logic [W-1:0] candidate;
     logic [W-1:0][1:0] source;  // one-hot rs1 or rs2
     logic [W-1:0][Operands-1:0][W-1:0] hop;  // first move on the way
@@ -139,7 +193,6 @@ module rmr_rename_r1
     logic [W-1:0][W-1:0] reach_next;
     logic [W-1:0][Operands-1:0][W-1:0] chain;  // moves passed through, all kept
     logic [W-1:0][Operands-1:0][W-1:0] deepest;  // oldest move of the chain
-    logic [W-1:0][Operands-1:0] direct_zero;  // direct pointer reads p0
     logic [W-1:0][Operands-1:0] root_link;
     logic [W-1:0][Operands-1:0] root_last;
     logic [W-1:0][Operands-1:0][SlotBits-1:0] root_slot;
@@ -151,18 +204,8 @@ module rmr_rename_r1
     logic [W-1:0] hinted;
     logic [W-1:0] counted;  // moves that count for entries
     logic [W:0][W:0] at_least;  // thermometer of counted moves below
-    logic [W:0] room_is;  // one-hot free entries left, 0 if none
     logic [W-1:0] over;  // counted past the free entries
     logic [W-1:0] full;
-    logic [SumBits-1:0] room;
-
-    always_comb begin
-      for (int i = 0; i < W; i++) begin
-        for (int j = 0; j < Operands; j++) begin
-          seen[i][j] = r2_match[i][j] != '0;
-        end
-      end
-    end
 
     // Full chains
     // The hops between moves are closed by squaring, so the depth grows
@@ -211,27 +254,6 @@ module rmr_rename_r1
     // The root is the direct pointer of the deepest move's source, so the
     // late map data passes a single select.
     always_comb begin
-      for (int i = 0; i < W; i++) begin
-        zero_idioms[i] = dec_i[i].zero_idiom;
-        r2_zero[i] = r2_group_i.slot[i].zero_idiom
-                   | (r2_move_i.slot[i].elim & ~r2_move_i.slot[i].share);
-      end
-
-      for (int i = 0; i < W; i++) begin
-        for (int j = 0; j < Operands; j++) begin
-          // The group in R2 completes in this cycle, and its p0 results
-          // are its zero idioms and its unshared eliminated moves.
-          if (operand_link[i][j]) begin
-            direct_zero[i][j] = (writer[i][j] & zero_idioms) != '0;
-          end else if (seen[i][j]) begin
-            direct_zero[i][j] = (r2_match[i][j] & r2_zero) != '0;
-          end else begin
-            direct_zero[i][j] = map_read_preg_i[Operands*i+j] == '0;
-          end
-          direct_zero[i][j] &= ~operand_fp[i][j];
-        end
-      end
-
       for (int i = 0; i < W; i++) begin
         for (int j = 0; j < Operands; j++) begin
           if (chain[i][j] == '0) begin
@@ -308,11 +330,7 @@ module rmr_rename_r1
         end
       end
 
-      // Q + k > F, with k counted from one
-      room = SumBits'(share_free_entries_i) - SumBits'(share_offers_i);
-      for (int n = 0; n <= W; n++) begin
-        room_is[n] = $signed(room) <= $signed(SumBits'(0)) ? n == 0 : room == SumBits'(n);
-      end
+      moves_counted = at_least[W];
       for (int i = 0; i < W; i++) begin
         over[i] = counted[i] & ((at_least[i] & room_is) != '0);
       end
@@ -334,10 +352,11 @@ module rmr_rename_r1
           logic cut_first;
           logic cut_deep;
 
-          cut_first = ((hop[i][j] & over) != '0) & ~root_zero[i][j];
-          cut_deep = (deepest[i][j] & hinted) != '0;
+          cut_first            = ((hop[i][j] & over) != '0) & ~root_zero[i][j];
+          cut_deep             = (deepest[i][j] & hinted) != '0;
 
           final_map_preg[i][j] = root_map_preg[i][j];
+          final_zero[i][j]     = root_zero[i][j] & ~cut_first & ~cut_deep;
           if (cut_first) begin
             final_link[i][j] = 1'b1;
             final_last[i][j] = 1'b0;
@@ -382,15 +401,29 @@ module rmr_rename_r1
           final_last[i][j]     = direct_last[i][j];
           final_slot[i][j]     = direct_slot[i][j];
           final_map_preg[i][j] = operand_map_preg[i][j];
+          final_zero[i][j]     = direct_zero[i][j];
         end
       end
-      eliminated = '0;
-      covered    = '0;
-      move_o     = '0;
+      eliminated       = '0;
+      covered          = '0;
+      move_o           = '0;
+      moves_counted    = '0;
+      moves_counted[0] = 1'b1;
     end
 
     logic unused_inputs;
-    assign unused_inputs = ^{map_read_hint_i, r2_move_i, share_offers_i, share_free_entries_i};
+    assign unused_inputs = ^{map_read_hint_i, r2_move_i};
+  end
+
+  // BYPASS VALUE POINTERS
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      value_link_o[i]     = final_link[i][1];
+      value_last_o[i]     = final_last[i][1];
+      value_slot_o[i]     = final_slot[i][1];
+      value_map_preg_o[i] = final_map_preg[i][1];
+      value_zero_o[i]     = final_zero[i][1];
+    end
   end
 
   // ALLOCATION ORDER
@@ -409,16 +442,22 @@ module rmr_rename_r1
 
   logic [W-1:0]                alloc_int;
   logic [W-1:0]                alloc_fp;
+  logic [W-1:0]                alloc_int_all;  // with the load of a bypass allocating
+  logic [W-1:0]                alloc_fp_all;
   logic [  W:0][CountBits-1:0] int_before;  // integer allocations of slots below
   logic [  W:0][CountBits-1:0] fp_before;
+  logic [  W:0]                int_bypass_below;  // the bypassed load is below and integer
+  logic [  W:0]                fp_bypass_below;
   logic [W-1:0]                snap_branch;
   logic [W-1:0]                snap_first;
 
   always_comb begin
     for (int i = 0; i < W; i++) begin
-      alloc_int[i]   = writes[i] & ~dec_i[i].rd_fp & ~dec_i[i].zero_idiom & ~eliminated[i];
+      alloc_int_all[i] = writes[i] & ~dec_i[i].rd_fp & ~dec_i[i].zero_idiom & ~eliminated[i];
       // An FP move never has p0 for its root, so its pops skip that test.
-      alloc_fp[i]    = dec_i[i].rd_fp & ~covered[i];
+      alloc_fp_all[i] = dec_i[i].rd_fp & ~covered[i];
+      alloc_int[i] = alloc_int_all[i] & ~bypass_i[i];
+      alloc_fp[i] = alloc_fp_all[i] & ~bypass_i[i];
       snap_branch[i] = dec_i[i].valid & dec_i[i].branch & group_i.slot[i].low_conf;
     end
 
@@ -427,8 +466,10 @@ module rmr_rename_r1
       for (int k = 0; k < W; k++) begin
         below[k] = k < i;
       end
-      int_before[i] = count_ones(alloc_int & below);
-      fp_before[i]  = count_ones(alloc_fp & below);
+      int_before[i] = count_ones(alloc_int_all & below);
+      fp_before[i] = count_ones(alloc_fp_all & below);
+      int_bypass_below[i] = (bypass_i & alloc_int_all & below) != '0;
+      fp_bypass_below[i] = (bypass_i & alloc_fp_all & below) != '0;
     end
 
     for (int i = 0; i < W; i++) begin
@@ -440,6 +481,17 @@ module rmr_rename_r1
   end
 
   // RESULT
+  function automatic rmr_log_mem_e log_mem(rmr_mem_e mem, logic has_dest);
+    case (mem)
+      RmrMemLd:         return has_dest ? RmrLogMemLoad : RmrLogMemNone;
+      RmrMemFld:        return RmrLogMemLoad;
+      RmrMemSd:         return RmrLogMemStore;
+      RmrMemFsd:        return RmrLogMemStore;
+      RmrMemStoreOther: return RmrLogMemStoreOther;
+      default:          return RmrLogMemNone;
+    endcase
+  endfunction
+
   logic unused_fields;
   assign unused_fields = ^{group_i.history, r2_group_i.length, r2_group_i.int_pops, r2_group_i.fp_pops,
                            r2_group_i.snap_want, r2_group_i.snap_slot};
@@ -454,11 +506,19 @@ module rmr_rename_r1
       group_o.slot[i].last_writer = dec_i[i].last_writer;
       group_o.slot[i].alloc_int = alloc_int[i];
       group_o.slot[i].alloc_fp = alloc_fp[i];
-      group_o.slot[i].rank = alloc_fp[i] ? SlotBits'(fp_before[i]) : SlotBits'(int_before[i]);
+      // The prediction comes last, so the counts are made with the load
+      // allocating, and the bypass selects the count less one behind it.
+      group_o.slot[i].rank = SlotBits'(alloc_fp_all[i] ? fp_bypass_below[i] ? fp_before[i] - 1'b1 : fp_before[i]
+                                                      : int_bypass_below[i] ? int_before[i] - 1'b1 : int_before[i]);
       group_o.slot[i].src_valid = dec_i[i].src_valid;
       group_o.slot[i].src_fp = dec_i[i].src_fp;
       group_o.slot[i].zero_idiom = writes[i] & dec_i[i].zero_idiom;
       group_o.slot[i].move = writes[i] & dec_i[i].move;
+      if (Cfg.MemByp) begin
+        group_o.slot[i].mem = log_mem(dec_i[i].mem, writes[i]);
+        group_o.slot[i].value_fp = dec_i[i].mem inside {RmrMemSd, RmrMemFsd, RmrMemStoreOther}
+                                 ? dec_i[i].src_fp[1] : dec_i[i].rd_fp;
+      end
       group_o.slot[i].payload = group_i.slot[i].payload;
 
       for (int j = 0; j < Operands; j++) begin
@@ -474,8 +534,8 @@ module rmr_rename_r1
         group_o.snap_slot = SlotBits'(i);
       end
     end
-    group_o.int_pops = int_before[W];
-    group_o.fp_pops  = fp_before[W];
+    group_o.int_pops = int_bypass_below[W] ? int_before[W] - 1'b1 : int_before[W];
+    group_o.fp_pops  = fp_bypass_below[W] ? fp_before[W] - 1'b1 : fp_before[W];
   end
 
 endmodule

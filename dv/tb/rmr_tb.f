@@ -10,6 +10,7 @@ rtl/rmr_commit_map.sv
 rtl/rmr_recovery.sv
 rtl/rmr_share_buffer.sv
 rtl/rmr_bypass_pred.sv
+rtl/rmr_rename_bypass.sv
 rtl/rmr_rename_r1.sv
 rtl/rmr_rename_pipe.sv
 rtl/rmr_rat.sv

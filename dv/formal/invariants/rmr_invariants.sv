@@ -137,7 +137,7 @@ module rmr_invariants
     logic                rd_fp;
     logic [ArchBits-1:0] rd;
     logic [PregBits-1:0] preg;
-    logic                share;       // eliminated move
+    logic                share;       // eliminated move or bypassed load
     logic                branch;
     logic                resolved;
     logic                snap_valid;
@@ -274,12 +274,12 @@ module rmr_invariants
         shown[i].rd_fp      = dispatch_rsp_o.slot[i].rd.fp;
         shown[i].rd         = front_head.rd[i];
         shown[i].preg       = dispatch_rsp_o.slot[i].rd.preg;
-        shown[i].share      = dispatch_rsp_o.slot[i].move_elim;
+        shown[i].share      = dispatch_rsp_o.slot[i].move_elim | dispatch_rsp_o.slot[i].byp_load;
         shown[i].branch     = front_head.branch[i];
         shown[i].snap_valid = dispatch_rsp_o.slot[i].snap_valid;
         shown[i].snap_id    = dispatch_rsp_o.slot[i].snap_id;
         shown_mask[i]       = 1'b1;
-        shown_share[i]      = dispatch_rsp_o.slot[i].move_elim;
+        shown_share[i]      = dispatch_rsp_o.slot[i].move_elim | dispatch_rsp_o.slot[i].byp_load;
         shown_len           = shown_len + CountBits'(1);
       end
     end
@@ -706,8 +706,8 @@ module rmr_invariants
   assign shared_counts_ok  = recovering || (&entry_counted);
 
   // INVARIANT 2: NO ALLOCATION OF A MAPPED REGISTER
-  // An allocation is a shown destination that is neither a zero idiom nor an
-  // eliminated move. Older slots of its group count as mappings, younger ones
+  // An allocation is a shown destination that is neither a zero idiom, an
+  // eliminated move nor a bypassed load. Older slots of its group count as mappings, younger ones
   // do not, because a younger move can share the register just allocated.
   logic [W-1:0] alloc_ok;
   logic         alloc_unmapped_ok;
@@ -724,7 +724,7 @@ module rmr_invariants
       end
       alloc_ok[i] = 1'b1;
       if (show_first && shown[i].valid && shown[i].rd_valid && !dispatch_rsp_o.slot[i].zero_idiom
-          && !dispatch_rsp_o.slot[i].move_elim) begin
+          && !dispatch_rsp_o.slot[i].move_elim && !dispatch_rsp_o.slot[i].byp_load) begin
         alloc_ok[i] = !mapped && (shown[i].rd_fp ? int'(shown[i].preg) < FpPhys
             : (shown[i].preg != '0 && int'(shown[i].preg) < IntPhys));
       end

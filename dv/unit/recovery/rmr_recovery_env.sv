@@ -66,6 +66,7 @@ module rmr_recovery_env
   logic                                           flush_valid;
   logic                                           flush_ready;
   flush_req_t                                     flush_req;
+  logic                                           mismatch;
   logic         [     RowBits-1:0]                tail_row;
   logic         [RowCountBits-1:0]                rows_used;
   logic         [     RowBits-1:0]                commit_row;
@@ -119,6 +120,7 @@ module rmr_recovery_env
       .flush_valid_i  (flush_valid),
       .flush_ready_o  (flush_ready),
       .flush_req_i    (flush_req),
+      .mismatch_o     (mismatch),
       .tail_row_i     (tail_row),
       .rows_used_i    (rows_used),
       .commit_row_i   (commit_row),
@@ -251,9 +253,9 @@ module rmr_recovery_env
   // unshares leave them and as the µops not squashed make them.
   typedef int refs_t[2][Pregs];
 
-  refs_t  refs_dut;
-  refs_t  refs_spec;
-  refs_t  snap_refs [S];
+  refs_t refs_dut;
+  refs_t refs_spec;
+  refs_t snap_refs [S];
 
   function automatic bit squashed(uop_t u);
     return rob_active && u.seq >= rob_seq;
@@ -282,31 +284,31 @@ module rmr_recovery_env
   typedef bit snap_flags_t[S];
   typedef int snap_ints_t[S];
 
-  mstate_e     m_state;
-  int          m_row;
-  int          m_keep;
-  int          m_base;
-  bit          m_ready;
+  mstate_e m_state;
+  int m_row;
+  int m_keep;
+  int m_base;
+  bit m_ready;
   snap_flags_t m_valid;
   snap_flags_t m_resolved;
-  snap_ints_t  m_srow;
-  snap_ints_t  m_sslot;
-  int          m_share_row [$];  // rows left to the share walk, youngest first
-  int          m_share_low [$];
-  int          m_share_len [$];
-  bit          dec_ready;  // decode ready as the rename pipe forms it
+  snap_ints_t m_srow;
+  snap_ints_t m_sslot;
+  int m_share_row[$];  // rows left to the share walk, youngest first
+  int m_share_low[$];
+  int m_share_len[$];
+  bit dec_ready;  // decode ready as the rename pipe forms it
 
-  mstate_e     n_state;
-  int          n_row;
-  int          n_keep;
-  int          n_base;
+  mstate_e n_state;
+  int n_row;
+  int n_keep;
+  int n_base;
   snap_flags_t n_valid;
   snap_flags_t n_resolved;
-  snap_ints_t  n_srow;
-  snap_ints_t  n_sslot;
-  int          n_share_row [$];
-  int          n_share_low [$];
-  int          n_share_len [$];
+  snap_ints_t n_srow;
+  snap_ints_t n_sslot;
+  int n_share_row[$];
+  int n_share_low[$];
+  int n_share_len[$];
 
   // STIMULUS OF THE CYCLE
   typedef struct {
@@ -320,78 +322,81 @@ module rmr_recovery_env
     bit low_conf;
   } slot_plan_t;
 
-  bit                 pl_reset;
-  bit                 pl_garbage;
-  bit                 pl_alloc;
-  int                 pl_len;
-  slot_plan_t         pl_slot           [W];
-  int                 pl_commit;
-  bit                 pl_res            [2];
-  int                 pl_res_row        [2];
-  int                 pl_res_slot       [2];
-  bit                 pl_res_mis        [2];
-  bit                 pl_res_snap_valid [2];
-  int                 pl_res_snap       [2];
-  longint             pl_res_seq        [2];
-  bit                 pl_flush;
-  bit                 pl_flush_exc;
-  int                 pl_flush_row;
-  int                 pl_flush_slot;
-  longint             pl_flush_seq;
+  bit pl_reset;
+  bit pl_garbage;
+  bit pl_alloc;
+  int pl_len;
+  slot_plan_t pl_slot[W];
+  int pl_commit;
+  bit pl_res[2];
+  int pl_res_row[2];
+  int pl_res_slot[2];
+  bit pl_res_mis[2];
+  bit pl_res_snap_valid[2];
+  int pl_res_snap[2];
+  longint pl_res_seq[2];
+  bit pl_flush;
+  bit pl_flush_exc;
+  int pl_flush_row;
+  int pl_flush_slot;
+  longint pl_flush_seq;
 
-  bit                 cap_valid;
-  int                 cap_id;
-  int                 cap_slot;
+  bit cap_valid;
+  int cap_id;
+  int cap_slot;
 
   // Outputs sampled before the edge.
-  bit                 s_kill;
-  bit                 s_busy_next;
-  bit                 s_restore;
-  int                 s_restore_id;
-  bit                 s_copy;
-  bit                 s_cut;
-  int                 s_cut_row;
-  int                 s_cut_len;
-  bit                 s_walk;
-  int                 s_walk_row;
-  bit         [W-1:0] s_undo_valid;
-  bit         [W-1:0] s_undo_fp;
-  int                 s_undo_arch       [W];
-  int                 s_undo_preg       [W];
-  int                 s_int_return;
-  int                 s_fp_return;
-  bit         [W-1:0] s_unshare_valid;
-  bit         [W-1:0] s_unshare_fp;
-  int                 s_unshare_preg    [W];
-  mstate_e            s_state;
+  bit s_kill;
+  bit s_busy_next;
+  bit s_restore;
+  int s_restore_id;
+  bit s_copy;
+  bit s_cut;
+  int s_cut_row;
+  int s_cut_len;
+  bit s_walk;
+  int s_walk_row;
+  bit [W-1:0] s_undo_valid;
+  bit [W-1:0] s_undo_fp;
+  int s_undo_arch[W];
+  int s_undo_preg[W];
+  int s_int_return;
+  int s_fp_return;
+  bit [W-1:0] s_unshare_valid;
+  bit [W-1:0] s_unshare_fp;
+  int s_unshare_preg[W];
+  mstate_e s_state;
 
   // Observations for the directed cases.
-  int                 last_kill;
-  int                 last_restore;
-  int                 last_restore_id;
-  int                 last_copy;
-  int                 last_cut;
-  int                 walked            [$];
-  int                 unshared          [$];  // row and slot of each unshare, row * W + slot
-  int                 share_walked      [$];
+  int last_kill;
+  int last_mismatch;
+  int last_restore;
+  int last_restore_id;
+  int last_copy;
+  int last_cut;
+  int walked[$];
+  int unshared[$];  // row and slot of each unshare, row * W + slot
+  int share_walked[$];
 
   // Random run statistics.
-  int                 st_accepts;
-  int                 st_retargets;
-  int                 st_exceptions;
-  int                 st_restores;
-  int                 st_walks;
-  int                 st_full_log;
-  int                 st_snaps_full;
-  int                 st_ignored;
-  int                 st_resets;
-  int                 st_commit_in_walk;
-  int                 st_share_walks;
-  int                 st_share_rows;
-  int                 st_share_skipped;
-  int                 st_share_takeovers;
-  int                 st_share_partial;
-  int                 st_unshares;
+  int st_accepts;
+  int st_retargets;
+  int st_exceptions;
+  int st_mismatches;
+  int st_mismatch_lost;  // mismatch flushes taken but not accepted
+  int st_restores;
+  int st_walks;
+  int st_full_log;
+  int st_snaps_full;
+  int st_ignored;
+  int st_resets;
+  int st_commit_in_walk;
+  int st_share_walks;
+  int st_share_rows;
+  int st_share_skipped;
+  int st_share_takeovers;
+  int st_share_partial;
+  int st_unshares;
 
   function automatic void clear_plan();
     pl_reset   = 1'b0;
@@ -574,6 +579,7 @@ module rmr_recovery_env
     int e_cut_len;
     bit e_walk;
     int e_walk_row;
+    bit e_mismatch;
     bit e_undo       [W];
     bit e_unshare    [W];
     int e_int_return;
@@ -626,6 +632,11 @@ module rmr_recovery_env
     accept = pick >= 0 &&
         (m_state == MIdle || key_before(take_row[pick], take_keep[pick], m_row, m_keep, base));
     if (pick >= 0 && !accept) st_ignored++;
+
+    // A mismatch flush that wins the cycle and is accepted is signalled to the rename pipe.
+    e_mismatch = Cfg.MemByp && accept && pick == 0 && !take_exc[0];
+    if (e_mismatch) st_mismatches++;
+    if (take[0] && !take_exc[0] && !(accept && pick == 0)) st_mismatch_lost++;
 
     // Resolves of live branches mark their snapshots.
     for (int l = 0; l < 2; l++) begin
@@ -765,6 +776,7 @@ module rmr_recovery_env
     // Compare.
     check(resolve_ready == {2{m_ready}} && flush_ready == m_ready, "ready outputs");
     check(kill == accept, $sformatf("kill_o %0d, expected %0d", kill, accept));
+    check(mismatch == e_mismatch, $sformatf("mismatch_o %0d, expected %0d", mismatch, e_mismatch));
     check(busy == (m_state != MIdle), $sformatf("busy_o %0d in state %s", busy, m_state.name()));
     check(busy_next == (n_state != MIdle), $sformatf(
           "busy_next_o %0d, next state %s", busy_next, n_state.name()));
@@ -801,12 +813,17 @@ module rmr_recovery_env
     end
     for (int i = 0; i < W; i++) begin
       check(unshare_valid[i] == e_unshare[i], $sformatf(
-            "unshare_valid_o[%0d] %0d in row %0d, expected %0d", i, unshare_valid[i], walk_row,
-            e_unshare[i]));
+            "unshare_valid_o[%0d] %0d in row %0d, expected %0d",
+            i,
+            unshare_valid[i],
+            walk_row,
+            e_unshare[i]
+            ));
       if (e_unshare[i] && int'(walk_row) == e_walk_row) begin
-        check(unshare_fp[i] == log_mem[e_walk_row][i].rd_fp
+        check(
+            unshare_fp[i] == log_mem[e_walk_row][i].rd_fp
                 && unshare_preg[i] == log_mem[e_walk_row][i].new_preg,
-              $sformatf("unshare of slot %0d carries the wrong register", i));
+            $sformatf("unshare of slot %0d carries the wrong register", i));
       end
     end
     check(int'(int_return) == e_int_return && int'(fp_return) == e_fp_return, $sformatf(
@@ -843,11 +860,11 @@ module rmr_recovery_env
     s_unshare_valid = unshare_valid;
     s_unshare_fp    = unshare_fp;
     for (int i = 0; i < W; i++) s_unshare_preg[i] = int'(unshare_preg[i]);
-    s_state      = m_state;
+    s_state = m_state;
 
     if (!rst_n) begin
       check(resolve_ready == '0 && !flush_ready, "ready low in reset");
-      check(!kill && !busy && !busy_next && !restore && !copy && !cut && !walk_cycle,
+      check(!kill && !mismatch && !busy && !busy_next && !restore && !copy && !cut && !walk_cycle,
             "recovery outputs quiet in reset");
       check(undo_valid == '0 && int_return == '0 && fp_return == '0, "no undo in reset");
       check(unshare_valid == '0, "no unshare in reset");
@@ -866,6 +883,7 @@ module rmr_recovery_env
     end
 
     if (kill) last_kill = int'(cyc);
+    if (mismatch) last_mismatch = int'(cyc);
     if (restore) begin
       last_restore    = int'(cyc);
       last_restore_id = int'(restore_id);
@@ -964,8 +982,10 @@ module rmr_recovery_env
       if (s_unshare_valid[i]) begin
         int k;
         check(refs_dut[s_unshare_fp[i]][s_unshare_preg[i]] > 0, $sformatf(
-              "unshare of %s p%0d, which has no reference left", s_unshare_fp[i] ? "FP" : "integer",
-              s_unshare_preg[i]));
+              "unshare of %s p%0d, which has no reference left",
+              s_unshare_fp[i] ? "FP" : "integer",
+              s_unshare_preg[i]
+              ));
         refs_dut[s_unshare_fp[i]][s_unshare_preg[i]]--;
         k = find_uop(s_walk_row, i);
         check(k >= 0 && prog[k].share && squashed(prog[k]), $sformatf(
@@ -1157,19 +1177,19 @@ module rmr_recovery_env
       return;
     end
 
-    m_state    = n_state;
-    m_row      = n_row;
-    m_keep     = n_keep;
-    m_base     = n_base;
-    m_valid    = n_valid;
-    m_resolved = n_resolved;
-    m_srow     = n_srow;
-    m_sslot    = n_sslot;
+    m_state     = n_state;
+    m_row       = n_row;
+    m_keep      = n_keep;
+    m_base      = n_base;
+    m_valid     = n_valid;
+    m_resolved  = n_resolved;
+    m_srow      = n_srow;
+    m_sslot     = n_sslot;
     m_share_row = n_share_row;
     m_share_low = n_share_low;
     m_share_len = n_share_len;
-    m_ready    = 1'b1;
-    dec_ready  = !s_busy_next;
+    m_ready     = 1'b1;
+    dec_ready   = !s_busy_next;
 
     // Recovery actions read the architectural map as it stands in the cycle.
     if (s_restore && s_restore_id < S) begin
@@ -1262,6 +1282,7 @@ module rmr_recovery_env
     unshared.delete();
     share_walked.delete();
     last_kill       = -1;
+    last_mismatch   = -1;
     last_restore    = -1;
     last_restore_id = -1;
     last_copy       = -1;
@@ -1942,6 +1963,79 @@ module rmr_recovery_env
   endtask
 
   // SHARE CASES
+  // A mismatch flush recovers like a mispredict to the µop before the load, and is signalled
+  // only when it is the recovery accepted in its cycle.
+  task automatic case_mismatch();
+    int t;
+    int s;
+    int raised;
+    reset_env();
+    fill(2);
+    group(W, 1, 1'b1);
+    fill(2);
+    s = snap_at(2, 1);
+    t = int'(cyc);
+    plan_flush(1'b0, 2, 4);
+    cycle();
+    raised = Cfg.MemByp ? t : -1;
+    check(last_kill == t && last_mismatch == raised, "mismatch flush accepted and signalled");
+    expect_ready(t + 2 + 3, "mismatch at slot 4 walks from the tail to its row");
+    check(last_restore < t && walked_is('{4, 3, 2}), walked_text());
+    check(log_tail == 3 && int'(row_len[2]) == 4, "the load's row keeps the four older slots");
+    check(!is_free(s), "the snapshot of the older branch stays");
+
+    // The same load at slot 0 of its row leaves the row empty.
+    reset_env();
+    fill(3);
+    t = int'(cyc);
+    plan_flush(1'b0, 1, 0);
+    cycle();
+    check(last_mismatch == (Cfg.MemByp ? t : -1), "mismatch at slot 0 signalled");
+    expect_ready(t + 2 + 2, "mismatch at slot 0");
+    check(walked_is('{2, 1}) && log_tail == 1 && log_used == 1, "row 1 squashed whole");
+
+    // An older mispredict in the same cycle wins, so the flush is not signalled.
+    reset_env();
+    fill(1);
+    group(W, 2, 1'b0);
+    fill(2);
+    t = int'(cyc);
+    plan_flush(1'b0, 2, 3);
+    plan_resolve(1, 1, 2, 1'b1);
+    cycle();
+    check(last_kill == t && last_mismatch == -1, "older mispredict beats the mismatch flush");
+    expect_ready(t + 2 + 3, "older mispredict");
+
+    // A mismatch younger than the recovery in progress is ignored, an older one retargets it.
+    reset_env();
+    fill(2);
+    group(W, 1, 1'b0);
+    fill(3);
+    t = int'(cyc);
+    plan_resolve(0, 2, 1, 1'b1);
+    cycle();
+    plan_flush(1'b0, 4, 2);
+    cycle();
+    check(last_kill == t && last_mismatch == -1, "younger mismatch ignored during the recovery");
+    t = int'(cyc);
+    plan_flush(1'b0, 1, 3);
+    cycle();
+    check(last_kill == t && last_mismatch == (Cfg.MemByp ? t : -1),
+          "older mismatch retargets the walk and is signalled");
+    expect_ready(t + 2 + 4, "retarget by a mismatch");
+    check(walked_is('{5, 4, 3, 2, 1}), walked_text());
+    check(log_tail == 2 && int'(row_len[1]) == 3, "row 1 cut before the load");
+
+    // An exception is no mismatch.
+    reset_env();
+    fill(2);
+    t = int'(cyc);
+    plan_flush(1'b1, 0, 0);
+    cycle();
+    check(last_kill == t && last_mismatch == -1, "exception not signalled as a mismatch");
+    expect_ready(t + 2 + share_rows(0, 1), "exception");
+  endtask
+
   task automatic case_share_branch_walk();
     int t;
     reset_env();
@@ -2001,8 +2095,7 @@ module rmr_recovery_env
     plan_flush(1'b1, 0, 0);
     cycle();
     expect_ready(t + 2, "exception without shares");
-    check(last_copy == t + 1 && share_walked.size() == 0 && unshared.size() == 0,
-          "copy alone");
+    check(last_copy == t + 1 && share_walked.size() == 0 && unshared.size() == 0, "copy alone");
   endtask
 
   // The exception takes over a branch walk that has undone rows 8 and 7.
@@ -2038,7 +2131,7 @@ module rmr_recovery_env
   task automatic case_share_full_log();
     int t;
     int first;
-    int rows[$];
+    int rows  [$];
     reset_env();
     fill(R / 2 - 3);
     repeat (R / 2 - 3) begin
@@ -2244,6 +2337,13 @@ module rmr_recovery_env
     $display("  %0d unshares, %0d share walks over %0d rows (%0d rows skipped, %0d from a partly",
              st_unshares, st_share_walks, st_share_rows, st_share_skipped, st_share_partial);
     $display("  committed row), %0d exceptions during a branch walk", st_share_takeovers);
+    $display("  %0d mismatch flushes signalled, %0d taken and not accepted", st_mismatches,
+             st_mismatch_lost);
+    if (Cfg.MemByp) begin
+      check(st_mismatches > 0, "random traffic signalled mismatch flushes");
+    end else begin
+      check(st_mismatches == 0, "no mismatch signal without bypass");
+    end
     check(
         st_retargets > 0 && st_exceptions > 0 && st_restores > 0 && st_walks > 0 && st_ignored > 0,
         "random traffic reached retargets, exceptions, restores, walks and ignored requests");
@@ -2271,16 +2371,18 @@ module rmr_recovery_env
     $display("build %0d seed %0d", Build, seed);
     clear_plan();
     reset_models();
-    st_accepts        = 0;
-    st_retargets      = 0;
-    st_exceptions     = 0;
-    st_restores       = 0;
-    st_walks          = 0;
-    st_full_log       = 0;
-    st_snaps_full     = 0;
-    st_ignored        = 0;
-    st_resets         = 0;
-    st_commit_in_walk = 0;
+    st_accepts         = 0;
+    st_retargets       = 0;
+    st_exceptions      = 0;
+    st_mismatches      = 0;
+    st_mismatch_lost   = 0;
+    st_restores        = 0;
+    st_walks           = 0;
+    st_full_log        = 0;
+    st_snaps_full      = 0;
+    st_ignored         = 0;
+    st_resets          = 0;
+    st_commit_in_walk  = 0;
     st_share_walks     = 0;
     st_share_rows      = 0;
     st_share_skipped   = 0;
@@ -2306,6 +2408,7 @@ module rmr_recovery_env
       case_correct_resolve();
       case_committed_branch();
       case_reset_mid_walk();
+      case_mismatch();
       if (Sharing) begin
         case_share_branch_walk();
         case_share_exception();
@@ -2313,12 +2416,14 @@ module rmr_recovery_env
         case_share_full_log();
       end
       $display("build %0d directed cases done at cycle %0d, %0d errors", Build, cyc, errors);
-      st_accepts    = 0;
-      st_retargets  = 0;
-      st_exceptions = 0;
-      st_restores   = 0;
-      st_walks      = 0;
-      st_resets     = 0;
+      st_accepts         = 0;
+      st_retargets       = 0;
+      st_exceptions      = 0;
+      st_mismatches      = 0;
+      st_mismatch_lost   = 0;
+      st_restores        = 0;
+      st_walks           = 0;
+      st_resets          = 0;
       st_share_walks     = 0;
       st_share_rows      = 0;
       st_share_skipped   = 0;
