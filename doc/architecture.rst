@@ -223,6 +223,134 @@ moves take registers, ranks and pops are counted again from registers, and
 an operand whose chain passed through a declined slot selects the youngest
 such slot's new register.
 
+Memory bypass
+-------------
+
+The bypass predictor ``rmr_bypass_pred`` holds a tagless base table and two
+tagged tables, each in one single-port ``fakeram_64x20`` macro behind
+``rmr_ram_sp``, and the store distance table in two ``fakeregfile_128x64``
+macros behind ``rmr_ram_1r1w``. Every table is read at most once a cycle.
+
+Tables
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Entries
+     - Entry, most significant first
+     - Index
+   * - base
+     - 64
+     - distance row (6), distance slot (3), confidence (2)
+     - fold(pc, 6)
+   * - short
+     - 64
+     - valid, tag (8), distance row (6), distance slot (3), confidence (2)
+     - fold(pc ^ hs, 6)
+   * - long
+     - 64
+     - valid, tag (8), distance row (6), distance slot (3), confidence (2)
+     - fold(pc ^ hl, 6)
+   * - store distance
+     - 1,024
+     - valid, load, fp, sequence row (10), sequence slot (3)
+     - fold(addr, 10)
+
+fold(x, n) is the XOR of the n-bit pieces of x taken from bit 0 upwards,
+the last piece padded with zeros. hs is the low 8 bits and hl the low 16
+bits of the group's history, zero-extended to the PC width. The tags are
+fold(pc, 8) ^ rev(fold(hs, 8)) for the short table and
+fold(pc, 8) ^ rev(fold(hl, 8)) for the long one, where rev reverses the
+order of 8 bits. A table entry uses the low bits of the macro's 20-bit
+word, and the base table leaves 9 bits unused.
+
+A distance is a row difference (0 to R − 1) and the producer's slot. A
+commit sequence number is the number of rows the commit position has left,
+modulo 2^10, followed by the slot, so the row difference of two sequence
+numbers needs no division.
+
+Lookup
+~~~~~~
+
+The pipeline launches the lookup in the cycle a group enters R1, for the
+oldest eligible load of that group, with its PC bits and the group's
+history. The three tables are read at that edge. In R1 the provider is the
+long table if its entry is valid with a matching tag, else the short table
+on the same test, else the base table. The prediction is made when the
+provider's confidence is 2 or 3, and the candidate producer row is the
+load's row less the distance row, modulo R. The outputs stay valid while
+R1 holds the group.
+
+No lookup is made in a cycle in which any table takes a training write,
+during the reset sweep, or for a group without an eligible load. Such a
+group is unpredicted and its load is not trained.
+
+The pipeline then finds the producer. A distance row of 0 names a slot of
+the same group, which must be an older sd or fsd of the load's class. A
+row of the group completing R2 in that cycle is read from the last-group
+register next cycle. Any other row is read from the rename log in R1, whole,
+and registered. R1 drops the bypass when the slot has the wrong kind or
+class, or is no longer in flight as seen in R1. R2 makes the flight test
+again in each cycle it offers the share.
+
+The rename log keeps, for each row, whether its group was looked up, the
+provider, its confidence, the distance, and a mismatch mark that is set on
+the first group after a bypass mismatch. It also keeps a memory kind per
+slot (``rmr_log_mem_e``), and a store keeps its data register in the
+otherwise unused new-register field.
+
+Training
+~~~~~~~~
+
+Commit trains at most one load and one store per commit request. The load
+is the oldest committed ld or fld with a destination, and the store the
+youngest committed store of any width. Other committed loads of those kinds
+and other stores are dropped and counted in ``train_dropped``. The load
+carries its row's lookup fields when it is the row's oldest eligible load.
+The request reaches the predictor in the cycle after C2.
+
+In the first training cycle the distance table is read at the load's index,
+and written at the same edge:
+
+- by the store, when it is younger than the load or there is no load: sd
+  and fsd write {1, 0, fp, sequence number}, a narrower store writes the
+  entry invalid;
+- by the load otherwise, with {1, 1, fp, sequence number};
+- by both, when they fall in different banks (bank = index bit 0). When
+  they fall in the same bank on different entries, the older of the two
+  is dropped and counted; on the same entry, the younger wins.
+
+A read returns the entry as it was before the writes of the same edge. The
+load's actual producer is the store of the same request when that store is
+older and has the same index, and otherwise the entry read. The actual
+distance is valid when that entry is valid, has the load's class, and its
+row difference (load's sequence row less the entry's, modulo 2^10) is at
+most R − 1, and, for a difference of 0, its slot is below the load's.
+
+In the second cycle the load trains the tables, if it carries lookup fields
+(provider P with confidence c and distance D):
+
+- mismatch mark: P's confidence becomes 0;
+- actual distance valid and equal to D: P's confidence rises by one, up to 3;
+- actual distance valid and different: if c > 0, P's confidence falls by
+  one; if c = 0, P takes the actual distance with confidence 1. In both
+  cases, if P is not the long table, the next longer table takes an entry
+  at its index with valid set, its tag, the actual distance and
+  confidence 1;
+- actual distance invalid: if c > 0, P's confidence falls by one.
+
+A tagged entry written by training is always valid with the load's tag.
+The provider is written only when its entry changes from what the lookup
+read, and the entry taken in a longer table is always written. A load
+without lookup fields writes no predictor table.
+
+After reset the predictor sweeps every word of every table to zero, one
+word of each macro a cycle, which takes 128 cycles. During the sweep no
+lookup is made and every training request is dropped and counted. Decode
+is accepted as usual.
+
 Gated snapshot clocks
 ---------------------
 

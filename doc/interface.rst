@@ -67,10 +67,11 @@ per class, four rows, two snapshots, a four-entry buffer). The formal build
 uses only the low two bits of every architectural register field of an
 instruction. Widths written log2(n) below are rounded up.
 
-Memory bypass is not built in this release, so ``byp_load`` and the bypass
-events are always zero in every build. Move elimination is built in the
-builds with ``MovElim`` set (default, movelim and formal). In the plain and
-membyp builds every move is renamed like any other µop.
+Move elimination is built in the builds with ``MovElim`` set (default,
+movelim and formal), and memory bypass in those with ``MemByp`` set
+(default and membyp). Without ``MovElim`` every move is renamed like any
+other µop, and without ``MemByp`` every load, with ``byp_load`` and the
+bypass events zero.
 
 Register name space
 -------------------
@@ -446,7 +447,8 @@ Commit
      - PC bits of each committed µop
    * - ``slot[].addr``
      - ``AddrBits``
-     - address bits of each committed load or store
+     - bits [``AddrBits`` + 2 : 3] of the address of each committed load
+       or store
    * - ``history``
      - ``HistBits``
      - history of the group
@@ -760,6 +762,76 @@ The log keeps a share flag per slot, so that the walk, the exception share
 walk and commit find the entry again. ``status_o.share_used`` counts the
 entries in use at the start of the cycle.
 
+Memory bypass
+-------------
+
+In builds with ``MemByp`` a load can take its value from an older µop
+instead of from memory. The block predicts, for the oldest eligible load of
+each group, which older µop last held the value that the load will read
+(its producer), and maps the load's destination to the producer's value
+register as a share. The load is dispatched with ``byp_load`` set and
+``rd.preg`` equal to that register. It still executes, but it never writes
+its destination. The load-store unit compares the loaded value with the
+register and, when they differ, sends a flush of kind bypass mismatch
+naming the load.
+
+Loads and producers
+~~~~~~~~~~~~~~~~~~~
+
+- An eligible load is an ld whose rd is not x0, or an fld. Only the oldest
+  eligible load of a group can be bypassed.
+- The producer of an ld is an older sd or an older eligible ld. The producer
+  of an fld is an older fsd or an older fld. Narrower loads and stores never
+  pair, and neither do two µops of different classes.
+- The value register of a store producer is its ``rs2.preg`` and that of a
+  load producer its ``rd.preg``, both as dispatched.
+- The producer is either a store in the same group, older than the load, or
+  a µop of an earlier group at most R − 1 rows before the load's row. In
+  the second case it must still be in flight: not squashed, and not named
+  by a commit accepted before the cycle in which the load's group completes
+  renaming.
+- A producer whose value register is p0 maps the load to p0, with no share.
+
+Sharing
+~~~~~~~
+
+Any other bypass is a share of the value register P under the rules of the
+buffer given under Move elimination: it adds one live mapping of P, counts
+against the limit on ``referenced`` and on free entries, and is declined,
+pre-declined and replayed like an eliminated move. In the count of the
+pre-decline for free entries, the bypass comes after every move of its
+group. A declined bypass renames the load as an ordinary µop.
+
+The producer is tested again in every cycle in which the group offers the
+share (first attempt, wait or replay). A producer that is no longer in
+flight declines the bypass, and the group completes in a later cycle with
+the load renamed as an ordinary µop. Only this test can decline a replay,
+so a group spends at most two cycles on declines.
+
+Which loads are bypassed depends on predictor state trained at commit, so a
+model follows ``byp_load`` and checks the rules above: the producer exists,
+is in flight and has the right kind and class, the load takes its value
+register, and the register accounting counts the share.
+
+Mismatch
+~~~~~~~~
+
+A flush of kind bypass mismatch at (r, s) recovers to (r, s) like any other
+flush (see Recovery), so the load itself is squashed, and the event
+``byp_mismatch`` is raised when it is accepted. It may name only a bypassed
+load that is in flight. The first group accepted at decode after the
+mismatch is accepted makes no bypass, so the refetched load, which the
+front end sends again first in that group, cannot mismatch again.
+
+Commit fields for the predictor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit carries, for each committed µop, the ``pc`` bits given with it at
+decode, and for each committed load or store ``addr``, bits
+[``AddrBits`` + 2 : 3] of its byte address (so every access within one
+doubleword has the same ``addr``). ``history`` is the history given with
+the group at decode. The fields of other slots are ignored.
+
 Events and status
 -----------------
 
@@ -782,9 +854,13 @@ place. All are zero in reset and in the first cycle after it.
      - share requests declined before or at the buffer, by cause
    * - ``trim``
      - a buffer entry was trimmed
-   * - ``byp_predicted``, ``byp_made``, ``byp_declined``, ``byp_mismatch``
-     - bypass predictions, bypasses, declined bypasses, mismatch flushes
-       accepted
+   * - ``byp_predicted``
+     - the load of the group completing renaming has a confident prediction
+       (never in the first group after a mismatch)
+   * - ``byp_made``, ``byp_declined``
+     - that load was bypassed, or was predicted and not bypassed
+   * - ``byp_mismatch``
+     - a bypass mismatch flush was accepted
    * - ``snap_taken``, ``snap_unavailable``
      - a snapshot was taken; a low-confidence branch found none free
    * - ``walk_cycle``
@@ -796,7 +872,8 @@ place. All are zero in reset and in the first cycle after it.
    * - ``stall_recovery``
      - decode is held off by a recovery
    * - ``train_dropped``
-     - predictor trainings dropped
+     - loads and stores whose training was dropped (see the architecture
+       document, Memory bypass)
 
 ``status_o`` gives ``int_free`` and ``fp_free`` (registers on each list at
 the start of the cycle), ``rows_used`` (rows in flight), ``share_used``

@@ -24,6 +24,7 @@ package rmr_pkg;
     int unsigned PredShortHist;
     int unsigned PredLongHist;
     int unsigned SdtEntries;       // store distance table
+    int unsigned SeqRowBits;       // row part of a commit sequence number
   } rmr_cfg_t;
 
   // BUILDS
@@ -43,12 +44,13 @@ package rmr_pkg;
       HistBits: 16,
       AddrBits: 16,
       PayloadBits: 16,
-      PredBaseEntries: 1024,
-      PredTagEntries: 512,
+      PredBaseEntries: 64,
+      PredTagEntries: 64,
       PredTagBits: 8,
       PredShortHist: 8,
       PredLongHist: 16,
-      SdtEntries: 1024
+      SdtEntries: 1024,
+      SeqRowBits: 10
   };
 
   function automatic rmr_cfg_t rmr_with_features(rmr_cfg_t base, bit movelim, bit membyp);
@@ -86,7 +88,8 @@ package rmr_pkg;
       PredTagBits: 4,
       PredShortHist: 2,
       PredLongHist: 4,
-      SdtEntries: 16
+      SdtEntries: 16,
+      SeqRowBits: 4
   };
 
   typedef enum int unsigned {
@@ -164,6 +167,16 @@ package rmr_pkg;
     return cfg.MovElim | cfg.MemByp;
   endfunction
 
+  // Row part of a predicted distance, 0 to RobRows - 1
+  function automatic int unsigned rmr_dist_bits(rmr_cfg_t cfg);
+    return rmr_bits(cfg.RobRows);
+  endfunction
+
+  // Commit sequence number: commit rows passed and the slot
+  function automatic int unsigned rmr_seq_bits(rmr_cfg_t cfg);
+    return cfg.SeqRowBits + rmr_slot_bits(cfg);
+  endfunction
+
   // SHARED ENCODINGS
   typedef enum logic [2:0] {
     RmrMemNone       = 3'd0,
@@ -174,6 +187,20 @@ package rmr_pkg;
     RmrMemLoadOther  = 3'd5,  // narrower integer or FP load
     RmrMemStoreOther = 3'd6   // narrower integer or FP store
   } rmr_mem_e;
+
+  // Memory kind kept in the rename log
+  typedef enum logic [1:0] {
+    RmrLogMemNone       = 2'd0,
+    RmrLogMemLoad       = 2'd1,  // ld or fld with a destination
+    RmrLogMemStore      = 2'd2,  // sd or fsd
+    RmrLogMemStoreOther = 2'd3   // narrower store of either class
+  } rmr_log_mem_e;
+
+  typedef enum logic [1:0] {
+    RmrProviderBase  = 2'd0,
+    RmrProviderShort = 2'd1,
+    RmrProviderLong  = 2'd2
+  } rmr_provider_e;
 
   typedef enum logic {
     RmrFlushException = 1'b0,
