@@ -285,7 +285,10 @@ R1 holds the group.
 
 No lookup is made in a cycle in which any table takes a training write,
 during the reset sweep, or for a group without an eligible load. Such a
-group is unpredicted and its load is not trained.
+group is unpredicted and its load is not trained. The first group after a
+bypass mismatch is the exception: its lookup is always made, and the
+training writes due in that cycle are dropped and counted, so that its
+mismatch mark reaches the provider.
 
 The pipeline then finds the producer. A distance row of 0 names a slot of
 the same group, which must be an older sd or fsd of the load's class. A
@@ -319,8 +322,9 @@ and written at the same edge:
   entry invalid;
 - by the load otherwise, with {1, 1, fp, sequence number};
 - by both, when they fall in different banks (bank = index bit 0). When
-  they fall in the same bank on different entries, the older of the two
-  is dropped and counted; on the same entry, the younger wins.
+  they fall in the same bank on different entries, the load's write is
+  dropped and counted, because a lost load entry only lengthens a later
+  distance. On the same entry the younger wins.
 
 A read returns the entry as it was before the writes of the same edge. The
 load's actual producer is the store of the same request when that store is
@@ -328,6 +332,15 @@ older and has the same index, and otherwise the entry read. The actual
 distance is valid when that entry is valid, has the load's class, and its
 row difference (load's sequence row less the entry's, modulo 2^10) is at
 most R − 1, and, for a difference of 0, its slot is below the load's.
+
+A store that commit drops leaves its entry stale, and a load that read it
+would learn a producer older than the true one. The predictor therefore
+keeps a barrier, the sequence number of the youngest dropped store. An
+entry read from the table that is older than the barrier gives no actual
+distance. The barrier for a request is its own youngest dropped store when
+it has one, and otherwise the register. Sequence rows wrap at 2^10, so an
+entry older than 1,024 rows can alias to a short distance. That only trains
+a false distance, which validation catches.
 
 In the second cycle the load trains the tables, if it carries lookup fields
 (provider P with confidence c and distance D):

@@ -587,10 +587,11 @@ An exception copies the architectural map in the first cycle from t + 1 in
 which no commit is in C1 or C2 (``status_o.commit_busy`` low), and
 ``decode_ready_o`` is high again in the next cycle. That is t + 2 with no
 commit in flight, and t + 4 after a commit accepted in cycle t. In builds
-with move elimination the copy is followed by a share walk, which spends one
-cycle on each row in flight at the copy whose group eliminated a move onto
-a register other than p0, youngest first, and ``decode_ready_o`` rises one
-cycle later for each such row.
+with sharing (``MovElim`` or ``MemByp``) the copy is followed by a share
+walk, which spends one cycle on each row in flight at the copy whose group
+made a share (an eliminated move or a bypass) onto a register other than
+p0, youngest first, and ``decode_ready_o`` rises one cycle later for each
+such row.
 
 A point older than the recovery in progress retargets it. The new point is
 restored in the cycle after its acceptance, from a snapshot between it and
@@ -705,14 +706,26 @@ Rules of the buffer
   snapshot (an entry the snapshot does not hold gets zero). The walk takes
   one from ``referenced`` for each squashed share it undoes. An entry left
   with ``referenced`` zero and ``committed`` zero is freed. An entry whose
-  ``committed`` exceeds its new ``referenced`` has no live mapping. Its
-  register is released in a later cycle through a release lane that commit
-  leaves idle. With move elimination alone this cannot happen, because the
-  mapping a squashed share read is overwritten only by a younger µop, which
-  is squashed too.
+  ``committed`` exceeds its new ``referenced`` has no live mapping, and is
+  a zombie until its register is released (see Zombie release). With move
+  elimination alone this cannot happen, because the mapping a squashed
+  share read is overwritten only by a younger µop, which is squashed too.
 - **Same cycle.** Every other combination of share, commit, retire, walk,
   restore and trim on one entry in one cycle takes effect from all sources
   together.
+
+Zombie release
+~~~~~~~~~~~~~~
+
+Buffer entries are numbered, and a new entry is always the lowest-numbered
+free one. A zombie's register is released in the first cycle, from the
+cycle after the restore or walk step that made it, in which C2 has a lane
+with no committed µop whose old mapping of the zombie's class is a
+register other than p0. With no commit in C2 every lane qualifies. One
+zombie goes out a cycle, that of the lowest-numbered entry, through the
+highest such lane, so it is appended to its list after that cycle's commit
+releases of lower lanes. It is on the list from the next cycle, and its
+entry is free from then on.
 
 Decline, pre-decline and replay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -789,7 +802,9 @@ Loads and producers
   a µop of an earlier group at most R − 1 rows before the load's row. In
   the second case it must still be in flight: not squashed, and not named
   by a commit accepted before the cycle in which the load's group completes
-  renaming.
+  renaming. With (c, cs) the commit position and U the rows in flight at
+  the start of that cycle, a producer at (p, s) is in flight when
+  (p − c) mod R < U, s ≥ cs if p = c, and s is below the length of row p.
 - A producer whose value register is p0 maps the load to p0, with no share.
 
 Sharing
@@ -821,7 +836,8 @@ flush (see Recovery), so the load itself is squashed, and the event
 ``byp_mismatch`` is raised when it is accepted. It may name only a bypassed
 load that is in flight. The first group accepted at decode after the
 mismatch is accepted makes no bypass, so the refetched load, which the
-front end sends again first in that group, cannot mismatch again.
+front end sends again first in that group, cannot mismatch again. A later
+recovery of another kind accepted before that group cancels the rule.
 
 Commit fields for the predictor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -879,8 +895,8 @@ place. All are zero in reset and in the first cycle after it.
 the start of the cycle), ``rows_used`` (rows in flight), ``share_used``
 (buffer entries in use), ``recovering`` (a recovery is in progress) and
 ``commit_busy`` (a commit is between acceptance and the end of its C2
-cycle). After a drain, with every µop committed and the commit pipeline
-empty, ``int_free`` is 223 less the number of distinct integer registers other
+cycle). ``share_used`` counts zombies. After a drain, with every µop
+committed, the commit pipeline empty and no zombie left, ``int_free`` is 223 less the number of distinct integer registers other
 than p0 that the architectural map names, and ``fp_free`` is 192 less the
 number of distinct FP registers it names.
 
