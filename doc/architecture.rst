@@ -338,7 +338,9 @@ would learn a producer older than the true one. The predictor therefore
 keeps a barrier, the sequence number of the youngest dropped store. An
 entry read from the table that is older than the barrier gives no actual
 distance. The barrier for a request is its own youngest dropped store when
-it has one, and otherwise the register. Sequence rows wrap at 2^10, so an
+that store is older than the load, and otherwise the register, which every
+dropped store updates. A barrier is never retired, so once it is about
+1,024 rows old it can block short distances until the next dropped store. Sequence rows wrap at 2^10, so an
 entry older than 1,024 rows can alias to a short distance. That only trains
 a false distance, which validation catches.
 
