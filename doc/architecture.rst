@@ -362,9 +362,11 @@ read, and the entry taken in a longer table is always written. A load
 without lookup fields writes no predictor table.
 
 After reset the predictor sweeps every word of every table to zero, one
-word of each macro a cycle, which takes 128 cycles. During the sweep no
-lookup is made and every training request is dropped and counted. Decode
-is accepted as usual.
+word of each macro at each of the first 128 clock edges with ``rst_ni``
+high. The first of these edges ends the cycle before the first cycle after
+reset, so the sweep covers cycles 0 to 126 after reset. During the sweep no
+lookup is made and every training request is dropped and counted. Decode is
+accepted as usual.
 
 Gated snapshot clocks
 ---------------------
