@@ -444,7 +444,9 @@ Commit
      - µops committed, 1 to W
    * - ``slot[W-1:0].pc``
      - ``PcBits``
-     - PC bits of each committed µop
+     - PC bits of each committed µop; ``slot[i]`` is the i-th µop of the
+       commit, counted from the commit position, and slots from ``count``
+       up are ignored
    * - ``slot[].addr``
      - ``AddrBits``
      - bits [``AddrBits`` + 2 : 3] of the address of each committed load
