@@ -42,11 +42,14 @@ Units
        head snapshots
      - six pops and six releases a cycle
    * - ``rmr_rename_log``
-     - 42 rows of six entries, row lengths, tail, commit position
-     - row allocation, commit position, cuts, three read ports
+     - 42 rows of six entries, row lengths, tail, commit position, commit
+       sequence row, and with bypass a memory kind per slot and the
+       lookup fields per row
+     - row allocation, commit position, cuts, four read ports (commit,
+       walk, producer row, and the row lengths)
    * - ``rmr_commit_map``
-     - C1 and C2 registers, architectural map
-     - releases, committed heads
+     - C1 and C2 registers, architectural map, training request register
+     - releases, committed heads, choice of the trained load and store
    * - ``rmr_recovery``
      - snapshot valid bits, positions and resolved bits, recovery point,
        state
@@ -59,6 +62,16 @@ Units
    * - ``rmr_clock_gate``
      - nothing
      - technology wrapper of the clock gate on each snapshot bank
+   * - ``rmr_rename_bypass``
+     - no-bypass flag, predicted load slot, producer value and position
+     - lookup launch, producer in R1, value and flight test in R2
+   * - ``rmr_bypass_pred``
+     - base, short and long tables and the store distance table in
+       macros, lookup hold register, training stage, barrier, sweep
+     - prediction for one load a group, training at commit
+   * - ``rmr_ram_sp``, ``rmr_ram_1r1w``
+     - nothing (the macro, or flops for other shapes)
+     - technology wrappers of the single-port and register-file macros
 
 Block diagram
 -------------
