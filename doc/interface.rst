@@ -67,10 +67,11 @@ per class, four rows, two snapshots, a four-entry buffer). The formal build
 uses only the low two bits of every architectural register field of an
 instruction. Widths written log2(n) below are rounded up.
 
-Memory bypass is not built in this release, so ``byp_load`` and the bypass
-events are always zero in every build. Move elimination is built in the
-builds with ``MovElim`` set (default, movelim and formal). In the plain and
-membyp builds every move is renamed like any other µop.
+Move elimination is built in the builds with ``MovElim`` set (default,
+movelim and formal), and memory bypass in those with ``MemByp`` set
+(default and membyp). Without ``MovElim`` every move is renamed like any
+other µop, and without ``MemByp`` every load, with ``byp_load`` and the
+bypass events zero.
 
 Register name space
 -------------------
@@ -443,10 +444,13 @@ Commit
      - µops committed, 1 to W
    * - ``slot[W-1:0].pc``
      - ``PcBits``
-     - PC bits of each committed µop
+     - PC bits of each committed µop; ``slot[i]`` is the i-th µop of the
+       commit, counted from the commit position, and slots from ``count``
+       up are ignored
    * - ``slot[].addr``
      - ``AddrBits``
-     - address bits of each committed load or store
+     - bits [``AddrBits`` + 2 : 3] of the address of each committed load
+       or store
    * - ``history``
      - ``HistBits``
      - history of the group
@@ -585,10 +589,11 @@ An exception copies the architectural map in the first cycle from t + 1 in
 which no commit is in C1 or C2 (``status_o.commit_busy`` low), and
 ``decode_ready_o`` is high again in the next cycle. That is t + 2 with no
 commit in flight, and t + 4 after a commit accepted in cycle t. In builds
-with move elimination the copy is followed by a share walk, which spends one
-cycle on each row in flight at the copy whose group eliminated a move onto
-a register other than p0, youngest first, and ``decode_ready_o`` rises one
-cycle later for each such row.
+with sharing (``MovElim`` or ``MemByp``) the copy is followed by a share
+walk, which spends one cycle on each row in flight at the copy whose group
+made a share (an eliminated move or a bypass) onto a register other than
+p0, youngest first, and ``decode_ready_o`` rises one cycle later for each
+such row.
 
 A point older than the recovery in progress retargets it. The new point is
 restored in the cycle after its acceptance, from a snapshot between it and
@@ -703,14 +708,26 @@ Rules of the buffer
   snapshot (an entry the snapshot does not hold gets zero). The walk takes
   one from ``referenced`` for each squashed share it undoes. An entry left
   with ``referenced`` zero and ``committed`` zero is freed. An entry whose
-  ``committed`` exceeds its new ``referenced`` has no live mapping. Its
-  register is released in a later cycle through a release lane that commit
-  leaves idle. With move elimination alone this cannot happen, because the
-  mapping a squashed share read is overwritten only by a younger µop, which
-  is squashed too.
+  ``committed`` exceeds its new ``referenced`` has no live mapping, and is
+  a zombie until its register is released (see Zombie release). With move
+  elimination alone this cannot happen, because the mapping a squashed
+  share read is overwritten only by a younger µop, which is squashed too.
 - **Same cycle.** Every other combination of share, commit, retire, walk,
   restore and trim on one entry in one cycle takes effect from all sources
   together.
+
+Zombie release
+~~~~~~~~~~~~~~
+
+Buffer entries are numbered, and a new entry is always the lowest-numbered
+free one. A zombie's register is released in the first cycle, from the
+cycle after the restore or walk step that made it, in which C2 has a lane
+with no committed µop whose old mapping of the zombie's class is a
+register other than p0. With no commit in C2 every lane qualifies. One
+zombie goes out a cycle, that of the lowest-numbered entry, through the
+highest such lane, so it is appended to its list after that cycle's commit
+releases of lower lanes. It is on the list from the next cycle, and its
+entry is free from then on.
 
 Decline, pre-decline and replay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -760,6 +777,79 @@ The log keeps a share flag per slot, so that the walk, the exception share
 walk and commit find the entry again. ``status_o.share_used`` counts the
 entries in use at the start of the cycle.
 
+Memory bypass
+-------------
+
+In builds with ``MemByp`` a load can take its value from an older µop
+instead of from memory. The block predicts, for the oldest eligible load of
+each group, which older µop last held the value that the load will read
+(its producer), and maps the load's destination to the producer's value
+register as a share. The load is dispatched with ``byp_load`` set and
+``rd.preg`` equal to that register. It still executes, but it never writes
+its destination. The load-store unit compares the loaded value with the
+register and, when they differ, sends a flush of kind bypass mismatch
+naming the load.
+
+Loads and producers
+~~~~~~~~~~~~~~~~~~~
+
+- An eligible load is an ld whose rd is not x0, or an fld. Only the oldest
+  eligible load of a group can be bypassed.
+- The producer of an ld is an older sd or an older eligible ld. The producer
+  of an fld is an older fsd or an older fld. Narrower loads and stores never
+  pair, and neither do two µops of different classes.
+- The value register of a store producer is its ``rs2.preg`` and that of a
+  load producer its ``rd.preg``, both as dispatched.
+- The producer is either a store in the same group, older than the load, or
+  a µop of an earlier group at most R − 1 rows before the load's row. In
+  the second case it must still be in flight: not squashed, and not named
+  by a commit accepted before the cycle in which the load's group completes
+  renaming. With (c, cs) the commit position and U the rows in flight at
+  the start of that cycle, a producer at (p, s) is in flight when
+  (p − c) mod R < U, s ≥ cs if p = c, and s is below the length of row p.
+- A producer whose value register is p0 maps the load to p0, with no share.
+
+Sharing
+~~~~~~~
+
+Any other bypass is a share of the value register P under the rules of the
+buffer given under Move elimination: it adds one live mapping of P, counts
+against the limit on ``referenced`` and on free entries, and is declined,
+pre-declined and replayed like an eliminated move. In the count of the
+pre-decline for free entries, the bypass comes after every move of its
+group. A declined bypass renames the load as an ordinary µop.
+
+The producer is tested again in every cycle in which the group offers the
+share (first attempt, wait or replay). A producer that is no longer in
+flight declines the bypass, and the group completes in a later cycle with
+the load renamed as an ordinary µop. Only this test can decline a replay,
+so a group spends at most two cycles on declines.
+
+Which loads are bypassed depends on predictor state trained at commit, so a
+model follows ``byp_load`` and checks the rules above: the producer exists,
+is in flight and has the right kind and class, the load takes its value
+register, and the register accounting counts the share.
+
+Mismatch
+~~~~~~~~
+
+A flush of kind bypass mismatch at (r, s) recovers to (r, s) like any other
+flush (see Recovery), so the load itself is squashed, and the event
+``byp_mismatch`` is raised when it is accepted. It may name only a bypassed
+load that is in flight. The first group accepted at decode after the
+mismatch is accepted makes no bypass, so the refetched load, which the
+front end sends again first in that group, cannot mismatch again. A later
+recovery of another kind accepted before that group cancels the rule.
+
+Commit fields for the predictor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit carries, for each committed µop, the ``pc`` bits given with it at
+decode, and for each committed load or store ``addr``, bits
+[``AddrBits`` + 2 : 3] of its byte address (so every access within one
+doubleword has the same ``addr``). ``history`` is the history given with
+the group at decode. The fields of other slots are ignored.
+
 Events and status
 -----------------
 
@@ -782,9 +872,13 @@ place. All are zero in reset and in the first cycle after it.
      - share requests declined before or at the buffer, by cause
    * - ``trim``
      - a buffer entry was trimmed
-   * - ``byp_predicted``, ``byp_made``, ``byp_declined``, ``byp_mismatch``
-     - bypass predictions, bypasses, declined bypasses, mismatch flushes
-       accepted
+   * - ``byp_predicted``
+     - the load of the group completing renaming has a confident prediction
+       (never in the first group after a mismatch)
+   * - ``byp_made``, ``byp_declined``
+     - that load was bypassed, or was predicted and not bypassed
+   * - ``byp_mismatch``
+     - a bypass mismatch flush was accepted
    * - ``snap_taken``, ``snap_unavailable``
      - a snapshot was taken; a low-confidence branch found none free
    * - ``walk_cycle``
@@ -796,14 +890,15 @@ place. All are zero in reset and in the first cycle after it.
    * - ``stall_recovery``
      - decode is held off by a recovery
    * - ``train_dropped``
-     - predictor trainings dropped
+     - loads and stores whose training was dropped (see the architecture
+       document, Memory bypass)
 
 ``status_o`` gives ``int_free`` and ``fp_free`` (registers on each list at
 the start of the cycle), ``rows_used`` (rows in flight), ``share_used``
 (buffer entries in use), ``recovering`` (a recovery is in progress) and
 ``commit_busy`` (a commit is between acceptance and the end of its C2
-cycle). After a drain, with every µop committed and the commit pipeline
-empty, ``int_free`` is 223 less the number of distinct integer registers other
+cycle). ``share_used`` counts zombies. After a drain, with every µop
+committed, the commit pipeline empty and no zombie left, ``int_free`` is 223 less the number of distinct integer registers other
 than p0 that the architectural map names, and ``fp_free`` is 192 less the
 number of distinct FP registers it names.
 
