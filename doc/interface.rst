@@ -592,8 +592,8 @@ commit in flight, and t + 4 after a commit accepted in cycle t. In builds
 with sharing (``MovElim`` or ``MemByp``) the copy is followed by a share
 walk, which spends one cycle on each row in flight at the copy whose group
 made a share (an eliminated move or a bypass) onto a register other than
-p0, youngest first, and ``decode_ready_o`` rises one cycle later for each
-such row.
+p0, youngest first, one row a cycle from the cycle after the copy, and
+``decode_ready_o`` rises one cycle later for each such row.
 
 A point older than the recovery in progress retargets it. The new point is
 restored in the cycle after its acceptance, from a snapshot between it and
@@ -720,7 +720,8 @@ Zombie release
 ~~~~~~~~~~~~~~
 
 Buffer entries are numbered, and a new entry is always the lowest-numbered
-free one. A zombie's register is released in the first cycle, from the
+free one. C2 has W release lanes, and lane i serves the i-th µop of the
+commit in C2. A zombie's register is released in the first cycle, from the
 cycle after the restore or walk step that made it, in which C2 has a lane
 with no committed µop whose old mapping of the zombie's class is a
 register other than p0. With no commit in C2 every lane qualifies. One
