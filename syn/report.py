@@ -137,6 +137,21 @@ def read_netlist(path, flop_cell):
     return flops, instances
 
 
+def unit_macros(instances, top, macro_cell):
+    """RAM macros by unit instance, with nested modules counted in."""
+
+    def total(module):
+        count = 0
+        for cell, _ in instances.get(module, []):
+            if macro_cell.match(cell):
+                count += 1
+            elif cell in instances:
+                count += total(cell)
+        return count
+
+    return {name: total(cell) for cell, name in instances.get(top, []) if cell in instances}
+
+
 def unit_flops(flops, instances, top):
     """Flops by unit instance and register name, with nested modules counted in."""
 
@@ -399,12 +414,15 @@ def main():
     parser.add_argument("--top", default="rmr_rat")
     parser.add_argument("--corner", default="slow corner", help="libraries and corner, for the title")
     parser.add_argument("--flop-cells", default="^DFF", help="regular expression of flip-flop cell names")
+    parser.add_argument("--macro-cells", default="^fake(ram|regfile)",
+                        help="regular expression of RAM macro names, which synthesis counts with the flops")
     parser.add_argument("builds", nargs="+")
     args = parser.parse_args()
 
     if args.base not in args.builds:
         parser.error("the base build must be one of the builds")
     flop_cell = re.compile(args.flop_cells)
+    macro_cell = re.compile(args.macro_cells)
     data = {}
     try:
         release = read_release(RELEASE_FIGURES)
@@ -415,9 +433,11 @@ def main():
             units, modules = unit_flops(flops, instances, args.top)
             if len(units) < 2:
                 raise ReportError(f"build {build}: no unit instance in module {args.top}")
-            # The netlist count must agree with the flops that synthesis reports per unit.
+            # The netlist count must agree with the flops that synthesis reports per unit, which
+            # take in the RAM macros as sequential cells.
+            macros = unit_macros(instances, args.top, macro_cell)
             for unit in set(units) | set(figures["unit"]):
-                counted = sum(units.get(unit, Counter()).values())
+                counted = sum(units.get(unit, Counter()).values()) + macros.get(unit, 0)
                 reported = figures["unit"].get(unit, (0.0, 0))[1]
                 if counted != reported:
                     raise ReportError(
