@@ -11,7 +11,9 @@ note alone (PR rows). The sharing design (the buffer's rules, trim with a
 bias in place of snapshot decrements, the exception share walk and the
 pre-decline) was reviewed the same way, from the requirements, the
 architecture, the interface specification and the contract between the
-units, before it was integrated (SH rows). The table keeps each finding with
+units, before it was integrated (SH rows). The memory bypass plan, with the
+predictor's training rules and the contract between its units, was reviewed
+the same way before it was built (BY rows). The table keeps each finding with
 its fix and the test or run that covers it. A finding whose part is not
 built in this release names the test that the test plan holds for it.
 
@@ -266,3 +268,75 @@ built in this release names the test that the test plan holds for it.
      - Trim no longer depends on capture (the bias keeps capture exact), and
        shares, allocations and the count are applied by a late select.
      - ``make synth``
+   * - BY-1
+     - With all 42 rows in flight the tail row equals the commit row, and
+       the flight test (load row less producer row, against load row less
+       commit row) failed for every producer, so no bypass was made while
+       rename waited for rows.
+     - bypass count
+     - The test compares the producer's age from the commit row with the
+       rows in flight.
+     - directed test ``bypass_rows_full``
+   * - BY-2
+     - Only the youngest store of a commit is trained. In a loop of ld,
+       sd to the same address and a second sd, the first store never wrote
+       its entry, the load learned the previous load as its producer, and
+       every third iteration flushed on a mismatch.
+     - repeated mismatch flushes
+     - A bank conflict drops the load's write, never the store's. The
+       predictor keeps the sequence number of the youngest dropped store,
+       and an entry older than it trains nothing.
+     - predictor unit testbench (``barrier`` and ``bank`` cases)
+   * - BY-3
+     - The refetched group after a mismatch lost its lookup to a training
+       write, so its mismatch mark never reached the provider and the load
+       mismatched again.
+     - repeated mismatch flushes
+     - The first group after a mismatch always gets its lookup. Training
+       writes due in that cycle are dropped and counted.
+     - predictor unit testbench (``first`` case)
+   * - BY-4
+     - The contract did not say whether setting or clearing the no-bypass
+       flag wins when a group is loaded into R1 in the cycle the mismatch
+       is accepted.
+     - specification fault (hang if built the other way)
+     - The set wins. Only a group loaded without a recovery in that cycle
+       clears the flag.
+     - assertion in ``rmr_rename_bypass``; harness runs with mismatches
+   * - BY-5
+     - A mismatch retargeted by an older mispredict put its mark on the
+       branch target's group and cleared an unrelated provider.
+     - bypass count
+     - A later recovery of another kind clears the flag.
+     - directed test ``bypass_mismatch_rule_cancelled``
+   * - BY-6
+     - Zombie release was not specified at the ports, so the model could
+       not predict the registers allocated after a zombie, and the drain
+       rule was wrong while zombies were pending.
+     - specification fault
+     - Cycle, order and lane of a zombie release stated in the interface
+       specification; the drain rule excludes pending zombies.
+     - directed test ``bypass_mismatch_zombie``; model checks every release
+   * - BY-7
+     - The exception share walk was specified for move elimination only.
+     - specification fault
+     - Stated for every build with sharing and for bypass shares.
+     - directed test ``bypass_exception_buffer_full``; harness run ``bypass_recovery_store_reload``
+   * - BY-8
+     - The bypass adds about 2,000 µm² (macros 712, about 1,985 flops, a
+       third whole-row log read), so the area ratio reaches about 1.45.
+     - area target
+     - Commit carries only the trained load's and store's PC and address
+       past C1. The miss is listed in the known issues.
+     - ``make synth``
+   * - BY-9
+     - A reload of a loop-invariant value chains every bypass onto one
+       register, which saturates, and no hint pre-declines a bypass.
+     - throughput
+     - None. Each such decline costs one cycle and is counted.
+     - ``byp_declined`` and ``decline_saturated`` counts of the harness runs
+   * - BY-10
+     - Ten-bit sequence rows alias for entries older than 1,024 rows.
+     - bypass count
+     - None. A false distance is caught by validation.
+     - none
