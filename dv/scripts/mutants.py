@@ -339,10 +339,12 @@ def apply(tree, row):
     lines = path.read_text(encoding="utf-8").splitlines(keepends=True)
     index = row["line"] - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
+        # A line that moved is found by its text, and among equal texts the one nearest the
+        # recorded line number is taken, since code is added around it but not reordered.
         matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return "line gone"
-        index = matches[0]
+        index = min(matches, key=lambda i: abs(i - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines), encoding="utf-8")
