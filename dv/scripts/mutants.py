@@ -392,7 +392,8 @@ def run_tests(tree, out, labels, timeout):
 
 def builds(tree):
     check = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/rmr_rat.f", "--top-module", "rmr_rat"],
+        ["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/rmr_rat.f", "-f", "rtl/rmr_macros_sim.f",
+         "--top-module", "rmr_rat"],
         cwd=tree,
         capture_output=True,
         text=True,
