@@ -197,6 +197,15 @@ RobUop* Bench::find(unsigned row, unsigned slot) {
   return nullptr;
 }
 
+uint32_t Bench::slot_pc(unsigned group, unsigned slot) const {
+  const int64_t given = group < sent_.size() && slot < sent_[group].size() ? sent_[group][slot].pc : -1;
+  return static_cast<uint32_t>(given >= 0 ? given : group * 32 + slot * 4) & 0xffff;
+}
+
+uint32_t Bench::group_history(unsigned group) const {
+  return static_cast<uint32_t>(fixed_history >= 0 ? fixed_history : group) & 0xffff;
+}
+
 // DRIVE AND SAMPLE
 
 void Bench::drive(Cycle& c) {
@@ -216,13 +225,13 @@ void Bench::drive(Cycle& c) {
   if (!decode_queue_.empty()) {
     const Pending& pending = decode_queue_.front();
     top.decode_valid_i = 1;
-    c.decode.history = static_cast<uint32_t>(pending.group) & 0xffff;
+    c.decode.history = group_history(pending.group);
     top.dec_history_i = c.decode.history;
     for (unsigned i = 0; i < pending.slots.size() && i < cfg_.width; i++) {
       DecodeSlot& s = c.decode.slot[i];
       s.valid = true;
       s.insn = pending.slots[i].insn;
-      s.pc = (pending.group * 32 + i * 4) & 0xffff;
+      s.pc = slot_pc(pending.group, i);
       s.low_conf = pending.slots[i].low_conf;
       s.payload = ((pending.group << 3) | i) & 0xffff;
       top.dec_valid_i |= 1u << i;
@@ -258,6 +267,18 @@ void Bench::drive(Cycle& c) {
     top.com_addr_i[i] = 0;
   }
   c.commit.count = commit_valid_ ? commit_count_ : 0;
+  if (commit_valid_ && !rob_.empty()) {
+    const RobRow& front = rob_.front();
+    c.commit.history = front.history;
+    top.com_history_i = front.history;
+    for (unsigned i = 0; i < commit_count_ && front.committed + i < front.uop.size(); i++) {
+      const RobUop& u = front.uop[front.committed + i];
+      c.commit.pc[i] = u.pc;
+      c.commit.addr[i] = u.addr;
+      top.com_pc_i[i] = u.pc;
+      top.com_addr_i[i] = u.addr;
+    }
+  }
 
   // Exception at the commit position after this cycle's commit
   if (exception_next_) {
@@ -447,6 +468,7 @@ void Bench::bookkeep(const Cycle& c) {
     RobRow r;
     r.row = c.dispatch.row;
     r.dispatched = c.cycle;
+    r.history = group_history(group);
     DispatchRecord record{c.cycle, group, c.dispatch};
     records_.push_back(record);
     for (unsigned i = 0; i < cfg_.width; i++) {
@@ -455,7 +477,11 @@ void Bench::bookkeep(const Cycle& c) {
       RobUop u;
       u.slot = i;
       u.out = s;
-      if (group < sent_.size() && i < sent_[group].size()) u.branch = classify(cfg_, sent_[group][i].insn).branch;
+      if (group < sent_.size() && i < sent_[group].size()) {
+        u.branch = classify(cfg_, sent_[group][i].insn).branch;
+        u.pc = slot_pc(group, i);
+        u.addr = static_cast<uint32_t>(sent_[group][i].addr >> 3) & 0xffff;
+      }
       r.uop.push_back(u);
       if (r.row < cfg_.rob_rows) last_record_[r.row][i] = static_cast<int>(records_.size() - 1);
     }
@@ -467,6 +493,7 @@ void Bench::bookkeep(const Cycle& c) {
     check(!rob_.empty(), "commit with nothing in flight");
     if (!rob_.empty()) {
       RobRow& front = rob_.front();
+      commit_log_.push_back({c.cycle, front.row});
       front.committed += c.commit.count;
       check(front.committed <= front.uop.size(), "commit goes past the row");
       if (front.committed >= front.uop.size()) rob_.pop_front();
@@ -527,7 +554,7 @@ void Bench::drain() {
   wait_until(
       [&] {
         const bool busy = !decode_queue_.empty() || !rob_.empty() || !accepted_.empty() || last_.status.recovering ||
-                          last_.dispatch_valid;
+                          last_.dispatch_valid || tlm_.zombies_pending(false) != 0 || tlm_.zombies_pending(true) != 0;
         if (busy) quiet_since = cycle_;
         return cycle_ >= quiet_since + 6;
       },

@@ -19,6 +19,8 @@ namespace rmr {
 struct Slot {
   uint32_t insn = 0;
   bool low_conf = false;
+  int64_t pc = -1;    // decode and commit PC bits; by default from the group number
+  uint64_t addr = 0;  // byte address of a load or store, sent at commit
 };
 
 using Group = std::vector<Slot>;
@@ -28,10 +30,13 @@ struct RobUop {
   DispatchSlot out;
   bool branch = false;
   bool resolved = false;
+  uint32_t pc = 0;
+  uint32_t addr = 0;  // commit address bits
 };
 
 struct RobRow {
   unsigned row = 0;
+  uint32_t history = 0;
   uint64_t dispatched = 0;
   std::vector<RobUop> uop;
   unsigned committed = 0;
@@ -71,15 +76,19 @@ class Bench {
   bool auto_resolve = true;
   unsigned resolve_delay = 1;
   bool dispatch_ready = true;
+  int64_t fixed_history = -1;  // group history at decode; by default from the group number
 
   // OBSERVATION
   const Cycle& last() const { return last_; }
   uint64_t now() const { return cycle_; }
+  uint64_t since_reset() const { return since_reset_; }
   const std::deque<RobRow>& rob() const { return rob_; }
   const DispatchRecord* dispatched(unsigned group) const;
   const DispatchRecord* history(unsigned row, unsigned slot) const;
   uint64_t decode_fire_cycle(unsigned group) const;
   unsigned walk_cycles() const { return walk_cycles_; }
+  // Cycle and row of every commit accepted
+  const std::vector<std::pair<uint64_t, unsigned>>& commit_log() const { return commit_log_; }
   uint64_t renamed_uops() const { return renamed_uops_; }
   // Each traced cycle carries the events it counts, which show at the port a
   // cycle later, so the last cycle run has none yet.
@@ -113,6 +122,8 @@ class Bench {
   void sample(Cycle& c);
   void bookkeep(const Cycle& c);
   void squash(unsigned row, unsigned keep);
+  uint32_t slot_pc(unsigned group, unsigned slot) const;
+  uint32_t group_history(unsigned group) const;
   RobUop* find(unsigned row, unsigned slot);
 
   VerilatedContext* context_;
@@ -147,6 +158,7 @@ class Bench {
   std::vector<std::vector<int>> last_record_;  // row, slot to index in records_
   unsigned walk_cycles_ = 0;
   uint64_t renamed_uops_ = 0;
+  std::vector<std::pair<uint64_t, unsigned>> commit_log_;
 };
 
 }  // namespace rmr

@@ -57,6 +57,8 @@ constexpr uint32_t sd(uint32_t rs2, uint32_t rs1, int32_t imm) { return s_type(i
 constexpr uint32_t sw(uint32_t rs2, uint32_t rs1, int32_t imm) { return s_type(imm, rs2, rs1, 2, 0x23); }
 constexpr uint32_t fld(uint32_t rd, uint32_t rs1, int32_t imm) { return i_type(imm, rs1, 3, rd, 0x07); }
 constexpr uint32_t fsd(uint32_t rs2, uint32_t rs1, int32_t imm) { return s_type(imm, rs2, rs1, 3, 0x27); }
+constexpr uint32_t flw(uint32_t rd, uint32_t rs1, int32_t imm) { return i_type(imm, rs1, 2, rd, 0x07); }
+constexpr uint32_t fsw(uint32_t rs2, uint32_t rs1, int32_t imm) { return s_type(imm, rs2, rs1, 2, 0x27); }
 constexpr uint32_t amoadd_d(uint32_t rd, uint32_t rs1, uint32_t rs2) { return r_type(0x00, rs2, rs1, 3, rd, 0x2f); }
 
 // CONTROL

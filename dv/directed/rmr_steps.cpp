@@ -48,6 +48,11 @@ void commit_everything(Bench& b) {
   b.auto_resolve = false;
 }
 
+void stand_in_mismatch(Bench& b, unsigned row, unsigned slot) {
+  b.tlm().allow_any_mismatch_target(true);
+  b.flush(FlushKind::Mismatch, row, slot);
+}
+
 unsigned walks_between(Bench& b, uint64_t after, uint64_t upto) {
   return b.count_events([&](const Cycle& c) { return c.events.walk_cycle && c.cycle > after && c.cycle <= upto; });
 }

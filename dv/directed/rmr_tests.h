@@ -24,6 +24,7 @@ void add_review2_tests(std::vector<TestCase>& tests);
 void add_resource_tests(std::vector<TestCase>& tests);
 void add_reset_tests(std::vector<TestCase>& tests);
 void add_share_tests(std::vector<TestCase>& tests);
+void add_bypass_tests(std::vector<TestCase>& tests);
 
 // SHARED STEPS
 Group alu_group(const Config& cfg, unsigned seed, unsigned size = 0);
@@ -31,6 +32,10 @@ Group with_branch(Group group, unsigned slot, bool low_conf);
 DispatchRecord wait_dispatch(Bench& b, unsigned group);
 std::vector<DispatchRecord> send_all(Bench& b, const std::vector<Group>& groups);
 void commit_everything(Bench& b);
+
+// A mismatch flush at any µop. Only a bypassed load may be named, but this
+// reaches the mismatch recovery in builds that never bypass.
+void stand_in_mismatch(Bench& b, unsigned row, unsigned slot);
 unsigned walks_between(Bench& b, uint64_t after, uint64_t upto);
 
 struct RecoveryTiming {

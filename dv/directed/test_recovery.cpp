@@ -314,7 +314,7 @@ void recovery_oldest_wins(Bench& b) {
   // Two mispredicts and a flush, the lane 1 branch oldest
   b.resolve(0, d[3].out.row, 0, true);
   b.resolve(1, d[1].out.row, 2, true);
-  b.flush(FlushKind::Mismatch, d[2].out.row, 0);
+  stand_in_mismatch(b, d[2].out.row, 0);
   RecoveryTiming timing = observe_recovery(b);
   expect_ready_at(b, timing, 0, "oldest of two mispredicts and a flush, checkpointed");
   DispatchRecord dc = wait_dispatch(b, b.send(with_branch(alu_group(cfg, 5), 3, true)));
@@ -327,7 +327,7 @@ void recovery_oldest_wins(Bench& b) {
   d = send_all(b, {with_branch(alu_group(cfg, 10), 1, true), alu_group(cfg, 11)});
   if (b.failed()) return;
   b.check(d[0].out.slot[1].snap_valid && d[0].out.slot[1].snap_id == 0, "the branch snapshot is not id 0");
-  b.flush(FlushKind::Mismatch, d[0].out.row, 2);
+  stand_in_mismatch(b, d[0].out.row, 2);
   b.resolve(0, d[0].out.row, 1, true);
   timing = observe_recovery(b);
   expect_ready_at(b, timing, 0, "flush and mispredict at one point");

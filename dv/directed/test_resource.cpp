@@ -156,7 +156,7 @@ void mixed_random(Bench& b) {
     // Mismatch flushes and exceptions
     if (b.rob().size() > 1 && rng() % 120 == 0) {
       const RobRow& r = b.rob()[1 + rng() % (b.rob().size() - 1)];
-      b.flush(FlushKind::Mismatch, r.row, r.uop[rng() % r.uop.size()].slot);
+      stand_in_mismatch(b, r.row, r.uop[rng() % r.uop.size()].slot);
     } else if (b.rob().size() > 1 && rng() % 300 == 0) {
       b.exception();
     }

@@ -37,7 +37,7 @@ void dr1_mismatch_cut_row(Bench& b) {
   b.commit(2);
   b.tick();
   b.run(3);
-  b.flush(FlushKind::Mismatch, d[0].out.row, 2);
+  stand_in_mismatch(b, d[0].out.row, 2);
   const RecoveryTiming timing = observe_recovery(b);
   expect_ready_at(b, timing, 3, "mismatch at slot 2 of a row with two slots retired");
   expect_free_after(b, 0, "the cut row is not freed");
@@ -118,7 +118,7 @@ void review_mismatch_all_rows(Bench& b) {
   b.check(b.last().status.rows_used == cfg.rob_rows, "rows_used is not every row");
   const unsigned oldest = b.rob().front().row;
 
-  b.flush(FlushKind::Mismatch, oldest, 0);
+  stand_in_mismatch(b, oldest, 0);
   const RecoveryTiming timing = observe_recovery(b);
   expect_ready_at(b, timing, cfg.rob_rows, "mismatch at slot 0 of the oldest row with every row in flight");
   b.run(2);
@@ -144,7 +144,7 @@ void review_mismatch_after_branch(Bench& b) {
 
   // Mismatch on the µop after the branch, which mispredicts during that recovery
   const uint64_t t = b.now();
-  b.flush(FlushKind::Mismatch, d[0].out.row, 2);
+  stand_in_mismatch(b, d[0].out.row, 2);
   const RecoveryTiming timing = observe_recovery(b, [&](uint64_t cycle) {
     if (cycle == t + 1) b.resolve(0, d[0].out.row, 1, true);
   });

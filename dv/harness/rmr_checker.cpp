@@ -24,6 +24,7 @@ std::string preg_name(bool fp, unsigned number) { return (fp ? "fp p" : "int p")
 void Checker::reset() {
   const Config& c = options_.config;
   released_ = {};
+  zombies_[0] = zombies_[1] = 0;
   const unsigned arch[2] = {c.int_arch, c.fp_arch};
   const unsigned phys[2] = {c.int_phys, c.fp_phys};
   for (unsigned fp = 0; fp < 2; ++fp) {
@@ -110,20 +111,53 @@ bool Checker::check_move(const Uop& uop, uint64_t cycle) {
                             ", but its source reads " + preg_name(source.fp, source.preg));
     return false;
   }
+  return check_share_limits(uop, "eliminated move", cycle);
+}
+
+bool Checker::check_share_limits(const Uop& uop, const char* what, uint64_t cycle) {
+  const DispatchSlot& r = uop.rename;
   if (!r.rd.fp && r.rd.preg == 0) return true;
   const unsigned limit = 1u << options_.counter_bits;
   if (live_mappings(r.rd.fp, r.rd.preg) + 1 > limit) {
-    report_.fail(cycle, where(uop) + ": eliminated move gives " + preg_name(r.rd.fp, r.rd.preg) + " " +
+    report_.fail(cycle, where(uop) + ": " + what + " gives " + preg_name(r.rd.fp, r.rd.preg) + " " +
                             std::to_string(live_mappings(r.rd.fp, r.rd.preg) + 1) + " live mappings, more than " +
                             std::to_string(limit));
     return false;
   }
   if (live_mappings(r.rd.fp, r.rd.preg) == 1 && shared() + 1 > options_.share_entries) {
-    report_.fail(cycle, where(uop) + ": eliminated move shares a " + std::to_string(shared() + 1) +
+    report_.fail(cycle, where(uop) + ": " + what + " shares a " + std::to_string(shared() + 1) +
                             "th register, more than the buffer has entries");
     return false;
   }
   return true;
+}
+
+// A bypassed load is an ld with a destination or an fld, and takes a
+// register that still has a live mapping (or int p0). Whether that register
+// holds the loaded value is the load-store unit's check.
+bool Checker::check_bypass(const Uop& uop, uint64_t cycle) {
+  const Decoded& d = uop.decoded;
+  const DispatchSlot& r = uop.rename;
+  const bool ld = d.kind == InsnKind::Load && d.mem_size == 8 && d.mem_signed && d.rd_valid;
+  const bool fld = d.kind == InsnKind::FpLoad;
+  if (!ld && !fld) {
+    report_.fail(cycle, where(uop) + ": byp_load set on a µop that is no ld with a destination or fld");
+    return false;
+  }
+  if (r.move_elim || r.zero_idiom) {
+    report_.fail(cycle, where(uop) + ": byp_load set together with move_elim or zero_idiom");
+    return false;
+  }
+  if (!r.rd.valid || r.rd.fp != d.rd_fp) {
+    report_.fail(cycle, where(uop) + ": bypassed load has a destination of the wrong class");
+    return false;
+  }
+  if ((r.rd.fp || r.rd.preg != 0) && live_mappings(r.rd.fp, r.rd.preg) == 0) {
+    report_.fail(cycle, where(uop) + ": bypassed load takes " + preg_name(r.rd.fp, r.rd.preg) +
+                            ", which no mapping names");
+    return false;
+  }
+  return check_share_limits(uop, "bypassed load", cycle);
 }
 
 void Checker::dispatched(Uop& uop, uint64_t cycle) {
@@ -132,9 +166,8 @@ void Checker::dispatched(Uop& uop, uint64_t cycle) {
   const Config& c = options_.config;
 
   // FEATURES
-  if (r.byp_load) {
-    report_.fail(cycle, where(uop) + (c.membyp ? ": bypassed loads are not modelled by the harness"
-                                               : ": byp_load set on a build without memory bypass"));
+  if (r.byp_load && !c.membyp) {
+    report_.fail(cycle, where(uop) + ": byp_load set on a build without memory bypass");
     return;
   }
   if (r.move_elim && !c.movelim) {
@@ -172,6 +205,10 @@ void Checker::dispatched(Uop& uop, uint64_t cycle) {
     if (!check_move(uop, cycle)) return;
     ++moves_eliminated_;
   }
+  if (r.byp_load) {
+    if (!check_bypass(uop, cycle)) return;
+    ++bypasses_dispatched_;
+  }
 
   // DESTINATION
   if (!check_operand(uop, "rd", r.rd, d.rd_valid, d.rd_fp, d.rd, false, cycle)) return;
@@ -181,7 +218,7 @@ void Checker::dispatched(Uop& uop, uint64_t cycle) {
       report_.fail(cycle, where(uop) + ": zero idiom whose destination is not int p0");
       return;
     }
-  } else if (r.rd.valid && !r.move_elim) {
+  } else if (r.rd.valid && !r.move_elim && !r.byp_load) {
     const unsigned p = r.rd.preg;
     if (!r.rd.fp && p == 0) {
       report_.fail(cycle, where(uop) + ": int p0 allocated to a µop that is no zero idiom");
@@ -247,7 +284,8 @@ void Checker::committed(const Uop& uop, uint64_t cycle) {
   ++committed_count_[d.rd_fp][mapped];
   if (writer.tracked) --in_flight_[d.rd_fp][mapped];
   if ((d.rd_fp || old != 0) && live_mappings(d.rd_fp, old) == 0) ++released_[d.rd_fp];
-  if (!options_.config.movelim && (d.rd_fp || mapped != 0) && committed_count_[d.rd_fp][mapped] > 1) {
+  if (!options_.config.movelim && !options_.config.membyp && (d.rd_fp || mapped != 0) &&
+      committed_count_[d.rd_fp][mapped] > 1) {
     report_.fail(cycle, where(uop) + ": " + preg_name(d.rd_fp, mapped) +
                             " is named twice by the committed mappings in a build without sharing");
   }
@@ -257,8 +295,11 @@ void Checker::squashed(const Uop& uop) {
   if (!uop.dispatched || !uop.decoded.rd_valid) return;
   auto& writers = writers_[uop.decoded.rd_fp][uop.decoded.rd];
   if (writers.empty() || writers.back().seq != uop.seq) return;
-  if (writers.back().tracked) --in_flight_[uop.decoded.rd_fp][writers.back().preg];
+  const Writer writer = writers.back();
   writers.pop_back();
+  if (!writer.tracked) return;
+  --in_flight_[uop.decoded.rd_fp][writer.preg];
+  if (uop.rename.byp_load && live_mappings(uop.decoded.rd_fp, writer.preg) == 0) ++zombies_[uop.decoded.rd_fp];
 }
 
 unsigned Checker::shared() const {
@@ -271,15 +312,18 @@ unsigned Checker::shared() const {
   return count;
 }
 
-void Checker::check_status(const Status& status, unsigned rows_in_rob, bool quiescent, uint64_t cycle) {
+// A zombie is free by the mappings but reaches its list a few cycles after
+// its recovery, so the count of those pending widens the exact test.
+void Checker::check_status(const Status& status, unsigned rows_in_rob, bool quiescent, const unsigned zombies[2],
+                           uint64_t cycle) {
   const Config& c = options_.config;
   const unsigned int_known = c.int_phys - 1 - live(false);
   const unsigned fp_known = c.fp_phys - live(true);
   std::ostringstream text;
-  if (status.int_free > int_known || (quiescent && status.int_free != int_known)) {
+  if (status.int_free > int_known || (quiescent && status.int_free + zombies[0] < int_known)) {
     text << "status int_free " << status.int_free << ", but " << int_known
          << " integer registers are free by the harness's mappings";
-  } else if (status.fp_free > fp_known || (quiescent && status.fp_free != fp_known)) {
+  } else if (status.fp_free > fp_known || (quiescent && status.fp_free + zombies[1] < fp_known)) {
     text << "status fp_free " << status.fp_free << ", but " << fp_known
          << " FP registers are free by the harness's mappings";
   } else if (status.rows_used > c.rob_rows || status.rows_used < rows_in_rob ||

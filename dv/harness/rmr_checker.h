@@ -45,12 +45,18 @@ class Checker {
     return released;
   }
 
+  // Registers whose last live mapping a squashed bypass ended. The block
+  // releases each on an idle lane in a cycle of its own choosing.
+  unsigned& zombies(bool fp) { return zombies_[fp]; }
+
   // Eligible moves among the dispatched µops, and those eliminated.
   uint64_t moves_dispatched() const { return moves_dispatched_; }
   uint64_t moves_eliminated() const { return moves_eliminated_; }
+  uint64_t bypasses_dispatched() const { return bypasses_dispatched_; }
 
   // Bounds that hold in every cycle, and equalities when nothing is in motion.
-  void check_status(const Status& status, unsigned rows_in_rob, bool quiescent, uint64_t cycle);
+  void check_status(const Status& status, unsigned rows_in_rob, bool quiescent, const unsigned zombies[2],
+                    uint64_t cycle);
   void check_drained(const Status& status, uint64_t cycle);
 
   uint64_t writes_checked() const { return writes_checked_; }
@@ -63,6 +69,8 @@ class Checker {
   };
 
   bool check_move(const Uop& uop, uint64_t cycle);
+  bool check_bypass(const Uop& uop, uint64_t cycle);
+  bool check_share_limits(const Uop& uop, const char* what, uint64_t cycle);
   unsigned live_mappings(bool fp, unsigned preg) const { return in_flight_[fp][preg] + committed_count_[fp][preg]; }
   bool check_operand(const Uop& uop, const char* name, const Operand& operand, bool valid, bool fp,
                      unsigned arch, bool source, uint64_t cycle);
@@ -82,6 +90,8 @@ class Checker {
   std::array<unsigned, 2> released_{};
   uint64_t moves_dispatched_ = 0;
   uint64_t moves_eliminated_ = 0;
+  uint64_t bypasses_dispatched_ = 0;
+  unsigned zombies_[2] = {0, 0};
 };
 
 }  // namespace rmr

@@ -22,6 +22,8 @@ void FrontEnd::reset() {
   offer_at_once_ = true;
   faulted_.clear();
   mismatched_.clear();
+  history_ = 0;
+  history_at_.assign(path_.size() + 1, 0);
 }
 
 void FrontEnd::discard(const std::vector<uint64_t>& group) {
@@ -33,7 +35,8 @@ void FrontEnd::form_group(uint64_t cycle) {
   const uint32_t payload_mask = (1u << options_.payload_bits) - 1;
   offered_.clear();
   offered_group_ = DecodeGroup{};
-  offered_group_.history = static_cast<uint32_t>(random_.next());
+  const uint32_t history_mask = (1u << options_.hist_bits) - 1;
+  offered_group_.history = history_ & history_mask;
 
   while (offered_.size() < width) {
     if (!wrong_path_ && next_index_ >= path_.size()) break;
@@ -63,6 +66,8 @@ void FrontEnd::form_group(uint64_t cycle) {
         } else {
           end = taken;
         }
+        if (uop.decoded.branch && !uop.decoded.jump) history_ = (history_ << 1) | (taken ? 1u : 0u);
+        if (next_index_ < history_at_.size()) history_at_[next_index_] = history_;
         if (random_.chance(options_.exception) && faulted_.insert(uop.path_index).second) uop.fault = true;
         if (uop.decoded.load() && random_.chance(options_.mismatch) && mismatched_.insert(uop.path_index).second) {
           uop.mismatch = true;
@@ -77,6 +82,7 @@ void FrontEnd::form_group(uint64_t cycle) {
       if (uop.decoded.branch) {
         if (random_.chance(options_.wrong_mispredict)) uop.mispredict = true;
         end = random_.chance(0.5);
+        history_ = (history_ << 1) | static_cast<uint32_t>(random_.below(2));
       }
     }
 
@@ -87,6 +93,7 @@ void FrontEnd::form_group(uint64_t cycle) {
       uop.low_conf = random_.chance(options_.low_conf_other);
     }
 
+    uop.history = offered_group_.history;
     DecodeSlot& slot = offered_group_.slot[offered_.size()];
     slot.valid = true;
     slot.insn = uop.insn;
@@ -135,6 +142,7 @@ void FrontEnd::redirect(const Redirect& target) {
     wrong_pc_ = (random_.next() & 0xfffffcull) | 0x80000000ull;
   } else {
     next_index_ = static_cast<size_t>(target.path_index);
+    if (next_index_ < history_at_.size()) history_ = history_at_[next_index_];
   }
 }
 

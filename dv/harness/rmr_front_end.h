@@ -61,6 +61,11 @@ class FrontEnd {
   std::deque<std::vector<uint64_t>> pending_;
   std::set<int64_t> faulted_;
   std::set<int64_t> mismatched_;
+
+  // Global history: taken bits of the branches fetched, and its value before
+  // each path index, so that a refetch sees the same history again.
+  uint32_t history_ = 0;
+  std::vector<uint32_t> history_at_;
 };
 
 }  // namespace rmr

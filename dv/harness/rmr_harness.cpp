@@ -1,5 +1,6 @@
 #include "rmr_harness.h"
 
+#include <algorithm>
 #include <iostream>
 #include <sstream>
 
@@ -33,7 +34,11 @@ Harness::Harness(const Options& options, VerilatedContext* context)
       front_end_(options, uops_, path_, random_, report_),
       rob_(options, uops_, checker_, scheduler_, lsu_, random_, report_),
       dut_(context, options.config),
-      tlm_(options.config) {}
+      tlm_(options.config) {
+  // Builds without bypass keep the injected mismatch flushes on any load,
+  // the only way they reach the mismatch recovery.
+  tlm_.allow_any_mismatch_target(!options.config.membyp);
+}
 
 // SET-UP
 bool Harness::prepare(std::string* error) {
@@ -99,7 +104,10 @@ void Harness::reset_models() {
 // CHECKS
 bool Harness::quiescent(const Cycle& cycle) const {
   const uint64_t c = cycle.cycle;
+  // The last restore or walk step may make a zombie, which the model counts
+  // two cycles later.
   return !cycle.in_reset && c > release_cycle_ + 1 && c > last_commit_cycle_ + 2 && c > last_recovery_cycle_ + 1 &&
+         c > last_recovering_cycle_ + 2 &&
          !cycle.status.recovering && !cycle.status.commit_busy && !cycle.dispatch_valid &&
          !front_end_.has_pending();
 }
@@ -107,6 +115,7 @@ bool Harness::quiescent(const Cycle& cycle) const {
 void Harness::check_levels(const Cycle& cycle) {
   const Readies levels = dut_.readies();
   const uint64_t c = cycle.cycle;
+  if (!cycle.in_reset && cycle.status.recovering) last_recovering_cycle_ = c;
   if (cycle.in_reset) {
     // Reset is low from time zero, so the simulator sees no falling edge and
     // the flops take their reset values at the first rising edge.
@@ -131,7 +140,14 @@ void Harness::check_levels(const Cycle& cycle) {
   if (levels.dispatch_valid && !front_end_.has_pending()) {
     report_.fail(c, "dispatch_valid_o is high with no group accepted at decode");
   }
-  if (c > release_cycle_) checker_.check_status(cycle.status, rob_.rows(), quiescent(cycle), c);
+  if (c > release_cycle_) {
+    // The model's count trails by up to two cycles, so the zombies the
+    // harness saw squashed since the last quiet cycle are added.
+    const unsigned zombies[2] = {tlm_.zombies_pending(false) + checker_.zombies(false),
+                                 tlm_.zombies_pending(true) + checker_.zombies(true)};
+    checker_.check_status(cycle.status, rob_.rows(), quiescent(cycle), zombies, c);
+  }
+  if (quiescent(cycle)) checker_.zombies(false) = checker_.zombies(true) = 0;
   check_free_counts(cycle);
 }
 
@@ -156,18 +172,28 @@ void Harness::check_free_counts(const Cycle& cycle) {
   if (new_group) {
     for (unsigned i = 0; i < options_.config.width; ++i) {
       const DispatchSlot& slot = cycle.dispatch.slot[i];
-      if (slot.valid && slot.rd.valid && !slot.zero_idiom && !slot.move_elim) ++taken[slot.rd.fp];
+      if (slot.valid && slot.rd.valid && !slot.zero_idiom && !slot.move_elim && !slot.byp_load) ++taken[slot.rd.fp];
     }
   }
   const unsigned before[2] = {previous.status.int_free, previous.status.fp_free};
   const unsigned now[2] = {cycle.status.int_free, cycle.status.fp_free};
   for (unsigned fp = 0; fp < 2; ++fp) {
     const int64_t expected = static_cast<int64_t>(before[fp]) - taken[fp] + commit.released[fp];
-    if (static_cast<int64_t>(now[fp]) == expected) continue;
+    const int64_t surplus = static_cast<int64_t>(now[fp]) - expected;
+    // A zombie goes on the list with no commit behind it. The model's count
+    // trails by two cycles, so it still holds one that shows here. The model
+    // checks the release cycle and list position itself.
+    unsigned& zombies = checker_.zombies(fp);
+    if (surplus > 0 && static_cast<uint64_t>(surplus) <= zombies + tlm_.zombies_pending(fp)) {
+      zombies -= std::min(zombies, static_cast<unsigned>(surplus));
+      continue;
+    }
+    if (surplus == 0) continue;
     std::ostringstream text;
     text << "status " << (fp ? "fp_free " : "int_free ") << now[fp] << ", expected " << expected << ": "
          << before[fp] << " a cycle before, " << taken[fp] << " taken by the group completing then, "
-         << commit.released[fp] << " whose last live mapping ended by the commit of cycle " << commit.cycle;
+         << commit.released[fp] << " whose last live mapping ended by the commit of cycle " << commit.cycle
+         << ", zombies seen squashed " << zombies << ", pending in the model " << tlm_.zombies_pending(fp);
     report_.fail(c, text.str());
     return;
   }
@@ -319,6 +345,9 @@ void Harness::check_event_totals() {
   } else if (stats_.value("moves_eliminated") != checker_.moves_eliminated()) {
     text << "move_eliminated events total " << stats_.value("moves_eliminated") << ", but "
          << checker_.moves_eliminated() << " moves were dispatched with move_elim";
+  } else if (stats_.value("byp_made") != checker_.bypasses_dispatched()) {
+    text << "byp_made events total " << stats_.value("byp_made") << ", but " << checker_.bypasses_dispatched()
+         << " loads were dispatched with byp_load";
   } else {
     return;
   }
@@ -332,7 +361,15 @@ void Harness::trace(const Cycle& cycle) const {
     while (count < kMaxWidth && cycle.decode.slot[count].valid) ++count;
     std::cout << " decode " << count;
   }
-  if (cycle.dispatch_fire) std::cout << " dispatch row " << cycle.dispatch.row;
+  if (cycle.dispatch_fire) {
+    std::cout << " dispatch row " << cycle.dispatch.row;
+    for (unsigned i = 0; i < kMaxWidth; ++i) {
+      const DispatchSlot& slot = cycle.dispatch.slot[i];
+      if (slot.valid && (slot.move_elim || slot.byp_load)) {
+        std::cout << (slot.byp_load ? " byp" : " mov") << i << "=" << (slot.rd.fp ? "f" : "p") << slot.rd.preg;
+      }
+    }
+  }
   if (cycle.commit_fire) std::cout << " commit " << cycle.commit.count;
   for (unsigned lane = 0; lane < 2; ++lane) {
     if (!cycle.resolve_fire[lane]) continue;
@@ -344,7 +381,8 @@ void Harness::trace(const Cycle& cycle) const {
               << cycle.flush.row << "." << cycle.flush.slot;
   }
   std::cout << " | ready " << cycle.decode_ready << " free " << cycle.status.int_free << "/" << cycle.status.fp_free
-            << " rows " << cycle.status.rows_used << (cycle.status.recovering ? " recovering" : "")
+            << " rows " << cycle.status.rows_used << " zombies " << tlm_.zombies_pending(false) << "/"
+            << tlm_.zombies_pending(true) << " share " << cycle.status.share_used << (cycle.status.recovering ? " recovering" : "")
             << (cycle.status.commit_busy ? " commit_busy" : "") << (cycle.events.walk_cycle ? " walk" : "") << "\n";
 }
 
@@ -383,6 +421,8 @@ int Harness::run() {
   stats_.count("free_counts_checked", free_counts_checked_);
   stats_.count("moves_dispatched", checker_.moves_dispatched());
   stats_.count("moves_dispatched_eliminated", checker_.moves_eliminated());
+  stats_.count("bypasses_dispatched", checker_.bypasses_dispatched());
+  stats_.count("mismatches_found", rob_.mismatches_found());
   stats_.print(std::cout, options_);
   stats_.print_targets(std::cout, options_);
 

@@ -85,6 +85,7 @@ class Harness {
   uint64_t release_cycle_ = 0;      // first cycle with reset released
   uint64_t last_commit_cycle_ = 0;
   uint64_t last_recovery_cycle_ = 0;
+  uint64_t last_recovering_cycle_ = 0;  // status recovering seen high
   bool recovering_ = false;         // the block's level for the next cycle
   bool draining_ = false;           // the whole path has committed
   uint64_t drain_start_ = 0;

@@ -9,10 +9,13 @@ namespace rmr {
 namespace {
 
 // Sizes of the builds in the package.
-bool build_config(const std::string& name, Config* config, unsigned* payload_bits, unsigned* share_entries) {
+bool build_config(const std::string& name, Config* config, unsigned* payload_bits, unsigned* share_entries,
+                  unsigned* addr_bits, unsigned* hist_bits) {
   Config c;
   *payload_bits = 16;
   *share_entries = 32;
+  *addr_bits = 16;
+  *hist_bits = 16;
   if (name == "default") {
     c.movelim = true;
     c.membyp = true;
@@ -32,6 +35,8 @@ bool build_config(const std::string& name, Config* config, unsigned* payload_bit
     c.movelim = true;
     *payload_bits = 2;
     *share_entries = 4;
+    *addr_bits = 4;
+    *hist_bits = 4;
   } else {
     return false;
   }
@@ -123,6 +128,8 @@ bool Options::parse(int argc, char** argv, std::string* error) {
          return true;
        }},
       {"--target-moves-eliminated", unsigned_field(&target_moves_eliminated)},
+      {"--target-bypasses", unsigned_field(&target_bypasses)},
+      {"--target-mismatches", unsigned_field(&target_mismatches)},
       {"--target-move-elim",
        [this](const std::string& text) {
          return parse_number(text, &target_move_elim) && target_move_elim >= 0 && target_move_elim <= 100;
@@ -151,7 +158,7 @@ bool Options::parse(int argc, char** argv, std::string* error) {
     }
   }
 
-  if (!build_config(build, &config, &payload_bits, &share_entries)) {
+  if (!build_config(build, &config, &payload_bits, &share_entries, &addr_bits, &hist_bits)) {
     *error = "unknown build " + build;
     return false;
   }

@@ -51,12 +51,16 @@ struct Options {
   int target_recovery = -1;
   double target_move_elim = -1.0;  // percent of eligible moves eliminated
   uint64_t target_moves_eliminated = 0;
+  uint64_t target_bypasses = 0;    // loads dispatched with byp_load
+  uint64_t target_mismatches = 0;  // mismatch flushes the load-store unit found and sent
 
   // Derived from the build
   Config config;
   unsigned payload_bits = 16;
   unsigned share_entries = 32;
   unsigned counter_bits = 3;
+  unsigned addr_bits = 16;  // commit address bits, from bit 3 up
+  unsigned hist_bits = 16;
 
   // Parses the command line. Arguments starting with '+' belong to the
   // simulator and are skipped.

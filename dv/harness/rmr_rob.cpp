@@ -113,7 +113,10 @@ void Rob::dispatch(const std::vector<uint64_t>& group, const DispatchGroup& resp
       unresolved_.insert(uop.seq);
       uop.resolve_delay = throughput_ ? 0 : random_.below(options_.resolve_delay + 1);
     }
-    if (uop.mismatch) mismatch_pending_.insert(uop.seq);
+    // An injected mismatch may name only a bypassed load in a build with
+    // bypass. Every bypassed load waits here in case its value differs.
+    if (c.membyp && !slot.byp_load) uop.mismatch = false;
+    if (uop.mismatch || slot.byp_load) mismatch_pending_.insert(uop.seq);
   }
   rows_.push_back(Row{response.row, group, 0});
   next_row_ = (response.row + 1) % c.rob_rows;
@@ -144,12 +147,14 @@ void Rob::drive_commit(uint64_t cycle, DutInputs* inputs) {
   if (count > 0) {
     inputs->commit_valid = true;
     inputs->commit.count = static_cast<unsigned>(count);
-    inputs->commit.history = static_cast<uint32_t>(random_.next());
+    // The same PC bits and history as at decode, and the doubleword address
+    const uint32_t addr_mask = (1u << options_.addr_bits) - 1;
+    inputs->commit.history = uops_.at(head.seqs[head.next]).history;
     for (size_t i = 0; i < count; ++i) {
       const Uop& uop = uops_.at(head.seqs[head.next + i]);
       commit_sent_.push_back(uop.seq);
       inputs->commit.pc[i] = static_cast<uint32_t>(uop.pc);
-      inputs->commit.addr[i] = uop.decoded.memory() ? static_cast<uint32_t>(uop.address) : 0;
+      inputs->commit.addr[i] = uop.decoded.memory() ? static_cast<uint32_t>(uop.address >> 3) & addr_mask : 0;
     }
   }
 
@@ -172,6 +177,7 @@ void Rob::drive_commit(uint64_t cycle, DutInputs* inputs) {
   // BYPASS MISMATCH
   for (uint64_t seq : mismatch_pending_) {
     const Uop& uop = uops_.at(seq);
+    if (!uop.mismatch) continue;
     if (uop.state != Uop::State::Done || uop.done_cycle > cycle) continue;
     if (random_.chance(options_.mismatch_send)) {
       inputs->flush_valid = true;
@@ -241,6 +247,7 @@ void Rob::commit(uint64_t cycle) {
                               std::to_string(committed_path_));
     }
     ++committed_path_;
+    mismatch_pending_.erase(seq);
     uops_.erase(seq);
     Row& head = rows_.front();
     if (++head.next == head.seqs.size()) rows_.pop_front();
@@ -264,8 +271,10 @@ std::optional<Recovery> Rob::resolve_and_flush(const Cycle& cycle) {
     Recovery recovery;
     recovery.kind = cycle.flush.kind == FlushKind::Exception ? Recovery::Kind::Exception : Recovery::Kind::Mismatch;
     recovery.first_squashed = uop.seq;
+    recovery.redirect.wrong_path = uop.path_index < 0;
     recovery.redirect.path_index = uop.path_index;
     offer(recovery, 0);
+    mismatches_found_ += recovery.kind == Recovery::Kind::Mismatch && uop.loaded_differs;
     if (rows_.size() == options_.config.rob_rows) {
       ++flushes_full_;
       if (uop.slot == 0 && rows_.front().seqs.front() == uop.seq) ++head_flushes_full_;

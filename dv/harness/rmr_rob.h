@@ -57,6 +57,7 @@ class Rob {
   // Flushes taken with every row in flight, and those of them at slot 0 of the oldest row
   uint64_t flushes_full() const { return flushes_full_; }
   uint64_t head_flushes_full() const { return head_flushes_full_; }
+  uint64_t mismatches_found() const { return mismatches_found_; }  // flushes of loads whose value differed
 
  private:
   struct Row {
@@ -97,6 +98,7 @@ class Rob {
   uint64_t noise_sent_ = 0;
   uint64_t flushes_full_ = 0;
   uint64_t head_flushes_full_ = 0;
+  uint64_t mismatches_found_ = 0;
 };
 
 }  // namespace rmr

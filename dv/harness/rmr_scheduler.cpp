@@ -28,6 +28,8 @@ std::string hex(uint64_t value) {
 void Scheduler::reset() {
   waiting_.clear();
   executing_.clear();
+  unvalidated_.clear();
+  deferred_.clear();
 }
 
 void Scheduler::dispatched(Uop& uop) {
@@ -39,15 +41,31 @@ void Scheduler::dispatched(Uop& uop) {
     uop.done_cycle = uop.dispatch_cycle + 1;
     return;
   }
+  // A bypassed load's destination is its producer's value register, which
+  // the producer writes, so it is neither marked busy nor written here.
   uop.state = Uop::State::Waiting;
   waiting_.insert(uop.seq);
-  if (uop.rename.rd.valid) registers_.set_ready(uop.rename.rd.fp, uop.rename.rd.preg, false);
+  if (uop.rename.rd.valid && !uop.rename.byp_load) registers_.set_ready(uop.rename.rd.fp, uop.rename.rd.preg, false);
   if (uop.decoded.memory()) lsu_.dispatched(uop.seq);
+  if (uop.rename.byp_load) unvalidated_.insert(uop.seq);
 }
 
 void Scheduler::squash(uint64_t first_squashed) {
   waiting_.erase(waiting_.lower_bound(first_squashed), waiting_.end());
   executing_.erase(executing_.lower_bound(first_squashed), executing_.end());
+  unvalidated_.erase(unvalidated_.lower_bound(first_squashed), unvalidated_.end());
+  deferred_.erase(deferred_.lower_bound(first_squashed), deferred_.end());
+}
+
+bool Scheduler::behind_unvalidated(uint64_t seq) const {
+  return !unvalidated_.empty() && *unvalidated_.begin() < seq;
+}
+
+void Scheduler::check_deferred(uint64_t cycle) {
+  while (!deferred_.empty() && !behind_unvalidated(deferred_.begin()->first)) {
+    check_against_path(deferred_.begin()->second.uop, cycle, deferred_.begin()->second.store_data);
+    deferred_.erase(deferred_.begin());
+  }
 }
 
 bool Scheduler::sources_ready(const Uop& uop) const {
@@ -56,7 +74,8 @@ bool Scheduler::sources_ready(const Uop& uop) const {
     const Operand& operand = source_operand(uop, s);
     if (!registers_.ready(operand.fp, operand.preg)) return false;
   }
-  return true;
+  // A bypassed load also waits for the value it is checked against
+  return !uop.rename.byp_load || registers_.ready(uop.rename.rd.fp, uop.rename.rd.preg);
 }
 
 void Scheduler::check_against_path(const Uop& uop, uint64_t cycle, uint64_t store_data) {
@@ -97,6 +116,12 @@ void Scheduler::issue(Uop& uop, uint64_t cycle) {
   // MEMORY
   if (uop.decoded.load()) {
     uop.result = Executor::load_value(uop.decoded, lsu_.load(result.address, uop.decoded.mem_size));
+    if (uop.rename.byp_load && uop.result != registers_.read(uop.rename.rd.fp, uop.rename.rd.preg)) {
+      uop.loaded_differs = true;
+      uop.mismatch = true;
+    } else if (uop.rename.byp_load) {
+      unvalidated_.erase(uop.seq);
+    }
   } else if (uop.decoded.store()) {
     lsu_.store(uop.seq, result.address, uop.decoded.mem_size, result.store_data);
   }
@@ -111,7 +136,11 @@ void Scheduler::issue(Uop& uop, uint64_t cycle) {
     uop.result = path_[uop.path_index].write_value;
   }
 
-  if (correct_path) check_against_path(uop, cycle, result.store_data);
+  if (correct_path && behind_unvalidated(uop.seq)) {
+    deferred_.emplace(uop.seq, Deferred{uop, result.store_data});
+  } else if (correct_path) {
+    check_against_path(uop, cycle, result.store_data);
+  }
 
   uop.state = Uop::State::Executing;
   uop.complete_tick = cycle + uop.latency - 1;
@@ -120,6 +149,8 @@ void Scheduler::issue(Uop& uop, uint64_t cycle) {
 }
 
 void Scheduler::tick(uint64_t cycle) {
+  check_deferred(cycle);
+
   // ISSUE
   std::vector<uint64_t> candidates(waiting_.begin(), waiting_.end());
   for (uint64_t seq : candidates) {
@@ -139,7 +170,7 @@ void Scheduler::tick(uint64_t cycle) {
   for (uint64_t seq : finished) {
     Uop& uop = uops_.at(seq);
     executing_.erase(seq);
-    if (uop.rename.rd.valid) {
+    if (uop.rename.rd.valid && !uop.rename.byp_load) {
       registers_.write(uop.rename.rd.fp, uop.rename.rd.preg, uop.result);
       registers_.set_ready(uop.rename.rd.fp, uop.rename.rd.preg, true);
     }

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <map>
 #include <set>
 
 #include "rmr_options.h"
@@ -35,6 +36,8 @@ class Scheduler {
   bool sources_ready(const Uop& uop) const;
   void issue(Uop& uop, uint64_t cycle);
   void check_against_path(const Uop& uop, uint64_t cycle, uint64_t store_data);
+  void check_deferred(uint64_t cycle);
+  bool behind_unvalidated(uint64_t seq) const;
 
   const Options& options_;
   UopTable& uops_;
@@ -45,6 +48,17 @@ class Scheduler {
   Report& report_;
   std::set<uint64_t> waiting_;
   std::set<uint64_t> executing_;
+
+  // Bypassed loads not yet found equal to their register. A younger µop may
+  // have read a wrong value through one of them, so its address, store data
+  // and branch outcome are checked once every older one is found equal, and
+  // dropped if the mismatch flush squashes it.
+  struct Deferred {
+    Uop uop;
+    uint64_t store_data = 0;
+  };
+  std::set<uint64_t> unvalidated_;
+  std::map<uint64_t, Deferred> deferred_;  // by sequence number
 };
 
 }  // namespace rmr

@@ -27,10 +27,22 @@ const std::set<std::string> kFigures = {
     "mispredicts_walked",
     "moves_eligible",
     "moves_eliminated",
+    "bypasses_dispatched",
+    "mismatches_found",
     "resets",
     "uops_committed",
     "uops_dispatched",
 };
+
+// Bypass figures, printed in every build with bypass even when zero
+const char* const kBypassFigures[] = {"byp_predicted", "byp_made", "byp_declined", "byp_mismatch", "train_dropped"};
+
+bool bypass_figure(const std::string& name) {
+  for (const char* figure : kBypassFigures) {
+    if (name == figure) return true;
+  }
+  return false;
+}
 
 double mean(const std::vector<uint64_t>& samples) {
   if (samples.empty()) return 0.0;
@@ -62,6 +74,11 @@ void Stats::cycle(const Cycle& cycle, bool throughput) {
   if (e.decline_saturated) count("decline_saturated", e.decline_saturated);
   if (e.decline_full) count("decline_full", e.decline_full);
   if (e.trim) count("trims");
+  if (e.byp_predicted) count("byp_predicted");
+  if (e.byp_made) count("byp_made");
+  if (e.byp_declined) count("byp_declined");
+  if (e.byp_mismatch) count("byp_mismatch");
+  if (e.train_dropped) count("train_dropped", e.train_dropped);
   if (e.snap_taken) count("snapshots_taken");
   if (e.snap_unavailable) count("snapshots_unavailable");
   if (e.stall_recovery) count("stall_recovery_cycles");
@@ -149,7 +166,11 @@ void Stats::print(std::ostream& out, const Options& options) const {
     out << "FIGURE recovery_walked_mean " << std::fixed << std::setprecision(2) << mean(walked_) << "\n";
     out << "count recovery_walked_samples " << walked_.size() << "\n";
   }
+  if (options.config.membyp) {
+    for (const char* name : kBypassFigures) out << "FIGURE " << name << " " << value(name) << "\n";
+  }
   for (const auto& [name, value] : counts_) {
+    if (options.config.membyp && bypass_figure(name)) continue;
     out << (kFigures.count(name) ? "FIGURE " : "count ") << name << " " << value << "\n";
   }
 }
@@ -232,6 +253,23 @@ std::vector<Stats::Target> Stats::targets(const Options& options) const {
                   std::to_string(options.target_moves_eliminated), false, ""};
     target.met = value("moves_eliminated") >= options.target_moves_eliminated;
     target.detail = "only " + target.measured + " moves eliminated, target " + target.limit;
+    list.push_back(target);
+  }
+
+  // MEMORY BYPASS
+  if (options.target_bypasses > 0) {
+    Target target{"bypasses_dispatched", std::to_string(value("bypasses_dispatched")), ">=",
+                  std::to_string(options.target_bypasses), false, ""};
+    target.met = value("bypasses_dispatched") >= options.target_bypasses;
+    target.detail = "only " + target.measured + " loads dispatched with byp_load, target " + target.limit;
+    list.push_back(target);
+  }
+  if (options.target_mismatches > 0) {
+    Target target{"mismatches_found", std::to_string(value("mismatches_found")), ">=",
+                  std::to_string(options.target_mismatches), false, ""};
+    target.met = value("mismatches_found") >= options.target_mismatches;
+    target.detail = "only " + target.measured + " mismatch flushes of loads whose value differed, target " +
+                    target.limit;
     list.push_back(target);
   }
   return list;

@@ -20,12 +20,14 @@ struct Uop {
   uint32_t insn = 0;
   Decoded decoded;
   bool low_conf = false;
+  uint32_t history = 0;           // the group's history at decode
 
   // Injected events
   bool mispredict = false;        // resolves as mispredicted
   int64_t redirect_index = -1;    // correct-path restart after a mispredict, -1 for another wrong path
   bool fault = false;             // raises an exception when next to commit
   bool mismatch = false;          // gets a bypass-mismatch flush after it executes
+  bool loaded_differs = false;    // a bypassed load whose loaded value is not its register's
 
   // Dispatch
   bool dispatched = false;

@@ -77,10 +77,12 @@ UopClass classify(const Config& cfg, uint32_t insn) {
     case kLoad:
       int_rd();
       int_src(0, rs1_int);
+      u.mem = funct3 == 3 ? MemKind::Ld : MemKind::OtherLoad;
       break;
     case kStore:
       int_src(0, rs1_int);
       int_src(1, rs2_int);
+      u.mem = funct3 == 3 ? MemKind::Sd : MemKind::OtherStore;
       break;
     case kOpImm:
       int_rd();
@@ -145,10 +147,12 @@ UopClass classify(const Config& cfg, uint32_t insn) {
     case kLoadFp:
       fp_rd();
       int_src(0, rs1_int);
+      u.mem = funct3 == 3 ? MemKind::Fld : MemKind::OtherLoad;
       break;
     case kStoreFp:
       int_src(0, rs1_int);
       fp_src(1, rs2_fp);
+      u.mem = funct3 == 3 ? MemKind::Fsd : MemKind::OtherStore;
       break;
     case kMadd:
     case kMsub:

@@ -7,6 +7,10 @@
 
 namespace rmr {
 
+// Memory kinds that take part in bypass. Narrower accesses are other loads
+// and other stores.
+enum class MemKind { None, Ld, Fld, Sd, Fsd, OtherLoad, OtherStore };
+
 struct RegRef {
   bool valid = false;
   bool fp = false;
@@ -20,6 +24,11 @@ struct UopClass {
   bool branch = false;
   bool zero_idiom = false;
   bool move = false;
+  MemKind mem = MemKind::None;
+
+  // ld with a destination, or fld
+  bool eligible_load() const { return (mem == MemKind::Ld && rd.valid) || mem == MemKind::Fld; }
+  bool store() const { return mem == MemKind::Sd || mem == MemKind::Fsd || mem == MemKind::OtherStore; }
 };
 
 UopClass classify(const Config& cfg, uint32_t insn);

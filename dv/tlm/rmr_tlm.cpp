@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <deque>
+#include <functional>
 #include <limits>
 #include <sstream>
 #include <vector>
@@ -52,7 +53,11 @@ struct Uop {
   bool alloc = false;
   unsigned new_preg = 0;
   unsigned old_preg = 0;
-  bool share = false;  // eliminated move onto a register other than integer p0
+  bool share = false;  // eliminated move or bypass onto a register other than integer p0
+  bool bypassed = false;
+  bool committed = false;
+  unsigned value_preg = 0;  // the value a later load may take: store data or load destination
+  bool value_fp = false;
   bool snap = false;
   unsigned snap_id = 0;
   bool resolved = false;
@@ -67,7 +72,8 @@ struct Row {
   uint64_t serial = 0;
   unsigned renamed = 0;  // µops renamed into the row
   unsigned length = 0;   // µops not squashed
-  bool shares = false;   // the group eliminated a move onto a register other than p0
+  bool shares = false;   // the group made a share of a register other than p0
+  bool share_unknown = false;  // a bypass never dispatched, maybe from a p0 value
   bool passed = false;   // a cut row whose kept µops have all committed
   std::array<Uop, kMaxWidth> uop{};
 };
@@ -80,6 +86,29 @@ struct RegisterState {
   unsigned shares = 0;   // shares not squashed
   unsigned commits = 0;  // committed overwrites, counted at the release cycle
   unsigned retires = 0;  // committed shares
+  int entry = -1;        // buffer entry, from the first share until the entry is freed
+};
+
+// One buffer entry with its counters as the rules of the buffer keep them,
+// trims included, so that entry numbers, frees and zombies are predicted.
+struct Entry {
+  bool valid = false;
+  bool zombie = false;
+  bool fp = false;
+  unsigned preg = 0;
+  int referenced = 0;
+  int committed = 0;
+  int retired = 0;
+  uint64_t zombie_from = 0;  // first cycle it may be released
+};
+
+// A squashed share whose referenced count the restore or walk step has not
+// yet lowered.
+struct ShareUndo {
+  uint64_t key = 0;
+  unsigned row = 0;
+  bool fp = false;
+  unsigned preg = 0;
 };
 
 struct Snapshot {
@@ -91,6 +120,7 @@ struct Snapshot {
 };
 
 struct Release {
+  unsigned lane = 0;
   bool fp = false;
   unsigned arch = 0;
   unsigned old_preg = 0;
@@ -101,11 +131,13 @@ struct Release {
 struct PendingCommit {
   uint64_t accepted = 0;
   std::vector<Release> release;
+  std::vector<std::pair<bool, unsigned>> retire;  // oldest share of the commit, if any
 };
 
 struct PendingGroup {
   uint64_t accepted = 0;
   DecodeGroup group;
+  bool no_bypass = false;  // first group accepted after a mismatch
 };
 
 struct Episode {
@@ -120,6 +152,11 @@ struct Episode {
   uint64_t copy = kNever;     // cycle of the exception's copy from the architectural map
   unsigned share_rows = 0;    // rows the exception share walk visits
   unsigned share_walks = 0;   // walk_cycle events seen in the share walk
+  unsigned share_unknown = 0; // of those rows, ones that may have shared p0 and be skipped
+  std::vector<unsigned> share_order;  // those rows, youngest first
+  uint64_t restore_at = kNever;       // cycle of the snapshot restore
+  uint64_t restore_key = 0;           // squashed shares at or after it are undone then
+  std::vector<ShareUndo> undo;        // squashed shares still counted in referenced
 };
 
 struct RecoveryPoint {
@@ -143,6 +180,9 @@ struct GroupCounts {
   unsigned eliminated = 0;
   bool snap_taken = false;
   bool snap_unavailable = false;
+  bool eligible_load = false;
+  bool bypassed = false;
+  bool no_bypass = false;
 };
 
 bool any_event(const Events& e) {
@@ -185,19 +225,33 @@ class TlmState {
   void check_trim(const Cycle& c, const Events& e);
   void check_dispatch(const Cycle& c);
   void take_walk_cycle(const Cycle& c, const Events& e);
-  void rename(const Cycle& c, const DispatchGroup* seen, unsigned eliminated_count, GroupCounts& counts);
+  void rename(const Cycle& c, const DispatchGroup* seen, unsigned eliminated_count, bool bypass_made,
+              GroupCounts& counts);
+  std::string producer_error(const Row& row, const DispatchGroup& out, unsigned slot, const DispatchSlot& seen,
+                             unsigned rows_in_flight) const;
+  void check_bypass_events(const Cycle& c, const Events& e, bool renamed_now, bool recovery,
+                           const GroupCounts& counts);
+  void share_entry(uint64_t t, bool fp, unsigned preg);
+  void undo_shares(uint64_t t, const std::function<bool(const ShareUndo&)>& due);
+  void settle_undone(uint64_t t);
+  std::vector<int> undone_;  // entries a restore or walk step lowered this cycle
+  void buffer_steps(uint64_t t);
+  void trim_entries(uint64_t t, bool recovering, bool unseen, const Events& e);
+  unsigned entries_used() const;
+  unsigned zombies_pending(bool fp) const;
   void check_mapping_limits(uint64_t t, const Row& row);
   void commit(const Cycle& c);
   bool commit_busy(uint64_t t) const;
-  unsigned exception_share_rows() const;
-  bool trim_candidate() const;
+  std::vector<unsigned> exception_share_order() const;
+  bool p0_candidate(const Row& row, unsigned slot, unsigned rows_in_flight) const;
   const Uop* uop_in_flight(unsigned row, unsigned slot) const;
   bool select_point(const Cycle& c, RecoveryPoint& best) const;
   bool arbitrate(const Cycle& c, bool accept, const RecoveryPoint& chosen);
   void recover(uint64_t t, unsigned row, unsigned keep, bool exception);
-  void undo_from(uint64_t t, uint64_t point);
+  std::vector<ShareUndo> undo_from(uint64_t t, uint64_t point);
   void finish_episode(uint64_t t);
   void apply_releases(uint64_t t);
+  bool undo_pending(bool fp, unsigned preg) const;
 
   uint64_t key(uint64_t serial, unsigned slot) const { return serial * (cfg_.width + 1) + slot; }
   unsigned rows_live() const;
@@ -218,6 +272,12 @@ class TlmState {
   FreeList int_list_, fp_list_;
   std::vector<RegisterState> int_regs_, fp_regs_;
   int64_t declines_open_ = 0;  // declines counted and not yet matched by a renamed move
+  int64_t bypass_declines_open_ = 0;  // byp_declined events that a buffer decline may belong to
+  bool mismatch_open_ = false;  // no group accepted yet since a mismatch
+  std::vector<Entry> entries_;
+  std::vector<Entry> entries_at_start_;  // as at the start of the cycle, which the trim and free tests read
+  uint64_t memory_committed_ = 0;  // ld, fld and stores committed, the bound of train_dropped
+  uint64_t train_dropped_ = 0;
   uint64_t declined_group_ = kNever;  // decode cycle of the group last declined
   std::vector<Row> rows_;
   std::vector<Snapshot> snaps_;
@@ -235,6 +295,10 @@ class TlmState {
   uint64_t settle_until_ = 0;
   uint64_t last_commit_ = kNever;
   uint64_t last_commit_before_ = kNever;
+
+ public:
+  bool any_mismatch_target = false;
+  unsigned zombies(bool fp) const { return zombies_pending(fp); }
 };
 
 TlmState::TlmState(const Config& cfg) : cfg_(cfg) {
@@ -245,6 +309,7 @@ TlmState::TlmState(const Config& cfg) : cfg_(cfg) {
 }
 
 void TlmState::clear_state() {
+  undone_.clear();
   int_map_.assign(cfg_.int_arch, 0);
   fp_map_.resize(cfg_.fp_arch);
   for (unsigned i = 0; i < cfg_.fp_arch; i++) fp_map_[i] = i;
@@ -256,6 +321,12 @@ void TlmState::clear_state() {
   fp_regs_.assign(cfg_.fp_phys, RegisterState{});
   for (unsigned i = 0; i < cfg_.fp_arch; i++) fp_regs_[i].live = 1;
   declines_open_ = 0;
+  bypass_declines_open_ = 0;
+  mismatch_open_ = false;
+  entries_.assign(cfg_.share_entries, Entry{});
+  entries_at_start_ = entries_;
+  memory_committed_ = 0;
+  train_dropped_ = 0;
   declined_group_ = kNever;
   rows_.assign(cfg_.rob_rows, Row{});
   snaps_.assign(cfg_.snapshots, Snapshot{});
@@ -334,12 +405,15 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
   if (since_reset_ != kNever) since_reset_++;
 
   // LEVELS AT THE START OF THE CYCLE
+  entries_at_start_ = entries_;
   check_episode_levels(c);
+  const bool recovering_now = episode_.active && t > episode_.first_accept;
   check_status(c);
   check_quiet_events(c, e);
   check_trim(c, e);
   check_dispatch(c);
   take_walk_cycle(c, e);
+  buffer_steps(t);
   if (c.dispatch_fire && dispatch_.occupied) {
     rows_[dispatch_.expected.row].dispatched = true;
     dispatch_.occupied = false;
@@ -358,7 +432,7 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
     return;
   }
   GroupCounts counts;
-  if (renamed_now) rename(c, recovery ? nullptr : &next.dispatch, e.move_eliminated, counts);
+  if (renamed_now) rename(c, recovery ? nullptr : &next.dispatch, e.move_eliminated, e.byp_made, counts);
   if (failed) return;
   if (!next.in_reset) {
     if (e.renamed != counts.renamed || e.zero_idiom != counts.zero_idioms || e.move_eligible != counts.moves ||
@@ -373,12 +447,13 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
       fail(t, text.str());
     }
   }
+  check_bypass_events(c, e, renamed_now, recovery, counts);
 
   // DECLINES
   // Every eligible move that is not eliminated was declined before or at the
   // buffer, and each decline is counted once, no later than the cycle its
   // group completes. A declined group completes in a later cycle.
-  if (cfg_.movelim && !next.in_reset) {
+  if ((cfg_.movelim || cfg_.membyp) && !next.in_reset) {
     if ((e.decline_saturated || e.decline_full) && renamed_now) {
       fail(t, "a group completed renaming in a cycle in which a share was declined");
     } else if (e.decline_saturated || e.decline_full) {
@@ -391,7 +466,8 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
       }
     }
     declines_open_ += e.predecline_saturated + e.predecline_full + e.decline_saturated + e.decline_full;
-    declines_open_ -= counts.moves - counts.eliminated;
+    if (cfg_.movelim) declines_open_ -= counts.moves - counts.eliminated;
+    bypass_declines_open_ += renamed_now && e.byp_declined;
     if (declines_open_ < 0) {
       std::ostringstream text;
       text << -declines_open_ << " eligible moves were renamed without elimination and without a pre-decline or "
@@ -408,11 +484,25 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
   }
 
   // RESOLVE AND FLUSH
+  const bool flush_chosen = recovery && chosen.priority == 0 && !chosen.exception;
+  const bool stand_in = flush_chosen && !rows_[chosen.row].uop[chosen.keep].bypassed;
   const bool accepted = arbitrate(c, recovery, chosen);
   if (accepted && next.dispatch_valid && !next.in_reset) {
     fail(next.cycle, "dispatch_valid is high in the cycle after a recovery was accepted");
   }
-  if (accepted) declines_open_ = 0;  // the groups they belonged to are discarded
+  if (accepted) {
+    declines_open_ = 0;  // the groups they belonged to are discarded
+    bypass_declines_open_ = 0;
+  }
+  // A flush that names no bypassed load is outside the specification, so
+  // its event is not checked.
+  const bool mismatch = accepted && flush_chosen;
+  if (cfg_.membyp && !next.in_reset && !stand_in && e.byp_mismatch != mismatch) {
+    fail(t, mismatch ? "byp_mismatch is not raised for an accepted mismatch flush"
+                     : "byp_mismatch is raised with no mismatch flush accepted");
+  }
+  if (mismatch) mismatch_open_ = true;
+  if (accepted && !flush_chosen) mismatch_open_ = false;
 
   // DECODE
   if (c.decode_fire) {
@@ -422,16 +512,28 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
       if (group.slot[i].valid && (i >= cfg_.width || !group.slot[i - 1].valid)) prefix = false;
     }
     if (!prefix) fail(t, "decode group is not a prefix of valid slots starting at slot 0");
-    if (!accepted) pending_.push_back({t, group});
+    if (!accepted) {
+      pending_.push_back({t, group, mismatch_open_});
+      mismatch_open_ = false;
+    }
   }
-  if (pending_.empty() && declines_open_ != 0) {
+  // A bypass declined at the buffer counts a decline as well as byp_declined,
+  // and one declined by the flight test counts only byp_declined.
+  if (pending_.empty() && declines_open_ > bypass_declines_open_) {
     std::ostringstream text;
-    text << declines_open_ << " pre-decline or decline events are left over with no group waiting to be renamed";
+    text << declines_open_ - bypass_declines_open_
+         << " pre-decline or decline events are left over with no group waiting to be renamed";
     fail(t, text.str());
+  }
+  if (pending_.empty()) {
+    declines_open_ = 0;
+    bypass_declines_open_ = 0;
   }
 
   // END OF THE CYCLE
   apply_releases(t);
+  settle_undone(t);
+  if (cfg_.movelim || cfg_.membyp) trim_entries(t, recovering_now, next.in_reset, e);
   for (unsigned id : snap_frees_) snaps_[id].busy = false;
   snap_frees_.clear();
 }
@@ -473,7 +575,8 @@ void TlmState::check_episode_levels(const Cycle& c) {
     // The copy waits for C1 and C2 to empty, and the share walk follows it.
     if (ep.copy == kNever && !commit_busy(t)) ep.copy = t;
     const uint64_t ready = ep.copy == kNever ? kNever : ep.copy + 1 + ep.share_rows;
-    if (c.decode_ready && t != ready) {
+    const uint64_t earliest = ep.copy == kNever ? kNever : ready - ep.share_unknown;
+    if (c.decode_ready && (t < earliest || t > ready)) {
       std::ostringstream text;
       text << "decode_ready is high after the exception accepted in cycle " << ep.accept << ", expected from cycle ";
       if (ready == kNever) {
@@ -483,9 +586,9 @@ void TlmState::check_episode_levels(const Cycle& c) {
       }
       fail(t, text.str());
     } else if (c.decode_ready) {
-      if (ep.share_walks != 0 && ep.share_walks != ep.share_rows) {
+      if (ep.share_walks != 0 && ep.share_walks != t - 1 - ep.copy) {
         std::ostringstream text;
-        text << "the exception share walk raised walk_cycle " << ep.share_walks << " times for " << ep.share_rows
+        text << "the exception share walk raised walk_cycle " << ep.share_walks << " times for " << t - 1 - ep.copy
              << " rows";
         fail(t, text.str());
       }
@@ -510,11 +613,12 @@ void TlmState::check_status(const Cycle& c) {
   const bool in_progress = episode_.active && t > episode_.first_accept;
   if (!in_progress && t >= settle_until_) {
     const unsigned rows = rows_live();
-    if (c.status.int_free != int_list_.count() || c.status.fp_free != fp_list_.count() ||
-        c.status.rows_used != rows) {
+    if (c.status.int_free != int_list_.count() || c.status.fp_free != fp_list_.count() || c.status.rows_used != rows) {
       std::ostringstream text;
       text << "status: expected int_free " << int_list_.count() << " fp_free " << fp_list_.count() << " rows_used "
-           << rows << ", seen " << c.status.int_free << " " << c.status.fp_free << " " << c.status.rows_used;
+           << rows << " (" << zombies_pending(false) << " and " << zombies_pending(true)
+           << " zombies not yet released), seen " << c.status.int_free << " " << c.status.fp_free << " "
+           << c.status.rows_used;
       fail(t, text.str());
     }
   }
@@ -526,26 +630,35 @@ void TlmState::check_status(const Cycle& c) {
 
   // Entries in use. A register with two or more live mappings must have one,
   // and only a register with an unsquashed share and a live mapping can.
-  if (!cfg_.movelim) {
+  if (!cfg_.movelim && !cfg_.membyp) {
     if (c.status.share_used != 0) fail(t, "status share_used is not zero in a build that makes no shares");
     return;
   }
   if (in_progress || t < settle_until_) return;
   unsigned must = 0;
-  unsigned may = 0;
   for (int fp = 0; fp < 2; fp++) {
-    for (const RegisterState& r : fp ? fp_regs_ : int_regs_) {
-      must += r.live >= 2;
-      may += r.live >= 1 && r.shares >= 1;
-    }
+    for (const RegisterState& r : fp ? fp_regs_ : int_regs_) must += r.live >= 2;
   }
-  may = std::min(may, cfg_.share_entries);
-  if (c.status.share_used < must || c.status.share_used > may) {
+  const unsigned used = entries_used();
+  if (c.status.share_used != used || used < must) {
     std::ostringstream text;
-    text << "status share_used " << c.status.share_used << " is outside " << must << " to " << may
-         << ", the registers that must and may hold an entry";
+    text << "status share_used " << c.status.share_used << ", expected " << used << " entries in use ("
+         << zombies_pending(false) + zombies_pending(true) << " of them zombies, and " << must
+         << " registers with more than one live mapping)";
     fail(t, text.str());
   }
+}
+
+unsigned TlmState::entries_used() const {
+  unsigned used = 0;
+  for (const Entry& entry : entries_) used += entry.valid;
+  return used;
+}
+
+unsigned TlmState::zombies_pending(bool fp) const {
+  unsigned count = 0;
+  for (const Entry& entry : entries_) count += entry.valid && entry.zombie && entry.fp == fp;
+  return count;
 }
 
 bool TlmState::commit_busy(uint64_t t) const {
@@ -553,36 +666,29 @@ bool TlmState::commit_busy(uint64_t t) const {
   return within_two(last_commit_) || within_two(last_commit_before_);
 }
 
-// Bypass is not built in this release, and builds without move elimination
-// make no share at all.
 void TlmState::check_quiet_events(const Cycle& c, const Events& e) {
-  if (e.byp_predicted || e.byp_made || e.byp_declined || e.byp_mismatch || e.train_dropped) {
-    fail(c.cycle, "a bypass event is raised in a release without bypass");
+  if (!cfg_.membyp && (e.byp_predicted || e.byp_made || e.byp_declined || e.byp_mismatch || e.train_dropped)) {
+    fail(c.cycle, "a bypass event is raised in a build without memory bypass");
   }
-  if (!cfg_.movelim && (e.move_eliminated || e.predecline_saturated || e.predecline_full || e.decline_saturated ||
-                        e.decline_full || e.trim)) {
-    fail(c.cycle, "a sharing event is raised in a build without move elimination");
+  if (!cfg_.movelim && e.move_eliminated) fail(c.cycle, "move_eliminated is raised in a build without move elimination");
+  if (!cfg_.movelim && !cfg_.membyp &&
+      (e.predecline_saturated || e.predecline_full || e.decline_saturated || e.decline_full || e.trim)) {
+    fail(c.cycle, "a sharing event is raised in a build without a sharing buffer");
+  }
+
+  // Training is dropped only for committed ld, fld and stores.
+  train_dropped_ += e.train_dropped;
+  if (train_dropped_ > memory_committed_) {
+    std::ostringstream text;
+    text << "train_dropped totals " << train_dropped_ << ", more than the " << memory_committed_
+         << " ld, fld and stores committed";
+    fail(c.cycle, text.str());
   }
 }
 
-// Without bypass a committed overwrite always follows the commit of a sharer,
-// so an entry that can be trimmed also has a committed share.
 void TlmState::check_trim(const Cycle& c, const Events& e) {
-  if (!e.trim || !cfg_.movelim) return;
+  if (!e.trim || (!cfg_.movelim && !cfg_.membyp)) return;
   if (c.status.recovering || e.walk_cycle) fail(c.cycle, "trim during a recovery");
-  if (!trim_candidate()) {
-    fail(c.cycle, "trim with no register that has both a committed overwrite and a committed share");
-  }
-}
-
-// Counts are taken early and never lowered by a trim, so this is a bound.
-bool TlmState::trim_candidate() const {
-  for (int fp = 0; fp < 2; fp++) {
-    for (const RegisterState& r : fp ? fp_regs_ : int_regs_) {
-      if (r.live >= 1 && r.shares >= 1 && r.commits >= 1 && r.retires >= 1) return true;
-    }
-  }
-  return false;
 }
 
 void TlmState::check_dispatch(const Cycle& c) {
@@ -644,7 +750,7 @@ void TlmState::take_walk_cycle(const Cycle& c, const Events& e) {
   Episode& ep = episode_;
   // Whether the exception share walk raises walk_cycle is left open, so it may
   // in its own cycles.
-  if (ep.active && ep.exception && cfg_.movelim && ep.copy != kNever && t >= ep.copy &&
+  if (ep.active && ep.exception && (cfg_.movelim || cfg_.membyp) && ep.copy != kNever && t >= ep.copy &&
       t <= ep.copy + ep.share_rows) {
     ep.share_walks++;
     return;
@@ -657,12 +763,15 @@ void TlmState::take_walk_cycle(const Cycle& c, const Events& e) {
     fail(t, "walk_cycle is raised with no row left to walk");
     return;
   }
-  const Row& row = rows_[ep.walk.front()];
+  const unsigned walked = ep.walk.front();
+  const Row& row = rows_[walked];
   ep.walk.pop_front();
   ep.frontier = std::max(ep.point, key(row.serial, 0));
+  undo_shares(t, [walked](const ShareUndo& undo) { return undo.row == walked; });
 }
 
-void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned eliminated_count, GroupCounts& counts) {
+void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned eliminated_count, bool bypass_made,
+                      GroupCounts& counts) {
   const uint64_t t = c.cycle;
   if (pending_.empty()) {
     fail(t, "a group completed renaming that was never accepted at decode or was discarded");
@@ -712,6 +821,15 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
     optional = eliminated_count - forced;
   }
 
+  // Only the oldest eligible load of a group can be bypassed.
+  int first_load = -1;
+  for (unsigned i = 0; i < cfg_.width && pending.group.slot[i].valid && first_load < 0; i++) {
+    if (classify(cfg_, pending.group.slot[i].insn).eligible_load()) first_load = static_cast<int>(i);
+  }
+  counts.eligible_load = first_load >= 0;
+  counts.no_bypass = pending.no_bypass;
+
+  const unsigned rows_in_flight = rows_live();
   Row& row = rows_[next_row_];
   row = Row{};
   row.state = RowState::Live;
@@ -761,10 +879,61 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
       }
     }
 
+    // Bypass
+    // A group that is never dispatched shows only byp_made. Its load then
+    // takes no register and no share, which the recovery undoes as it is.
+    bool bypassed = false;
+    bool unseen_bypass = false;
+    if (seen && seen->slot[i].byp_load) {
+      std::string why;
+      if (!cfg_.membyp) {
+        why = "byp_load set in a build without memory bypass";
+      } else if (!u.cls.eligible_load()) {
+        why = "byp_load set on a µop that is no ld with a destination or fld";
+      } else if (static_cast<int>(i) != first_load) {
+        why = "byp_load set on a load that is not the oldest eligible load of its group";
+      } else if (pending.no_bypass) {
+        why = "bypass in the first group accepted after a mismatch";
+      } else {
+        why = producer_error(row, out, i, seen->slot[i], rows_in_flight);
+      }
+      if (!why.empty()) {
+        std::ostringstream text;
+        text << "row " << out.row << " slot " << i << ": " << why;
+        fail(t, text.str());
+        return;
+      }
+      bypassed = true;
+    } else if (!seen && bypass_made && static_cast<int>(i) == first_load) {
+      unseen_bypass = true;
+      // The buffer took the share all the same, so the exception share walk
+      // visits the row unless the producer's value was p0.
+      if (p0_candidate(row, i, rows_in_flight)) {
+        row.share_unknown = true;
+      } else {
+        row.shares = true;
+      }
+    }
+    u.bypassed = bypassed;
+
     if (u.cls.rd.valid) {
       unsigned& entry = map(u.cls.rd.fp, u.cls.rd.arch);
       u.old_preg = entry;
-      if (eliminated) {
+      if (bypassed) {
+        const unsigned value = seen->slot[i].rd.preg;
+        u.new_preg = value;
+        u.share = !zero_register(u.cls.rd.fp, value);
+        if (u.share) {
+          RegisterState& shared = reg(u.cls.rd.fp, value);
+          if (shared.live == 0) fail(t, "model: a bypass shares a register with no live mapping");
+          shared.live++;
+          shared.shares++;
+          row.shares = true;
+          share_entry(t, u.cls.rd.fp, value);
+        }
+      } else if (unseen_bypass) {
+        u.new_preg = 0;
+      } else if (eliminated) {
         u.new_preg = root;
         u.share = !zero_register(u.cls.rd.fp, root);
         if (u.share) {
@@ -773,6 +942,7 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
           shared.live++;
           shared.shares++;
           row.shares = true;
+          share_entry(t, u.cls.rd.fp, root);
         }
       } else if (u.cls.zero_idiom) {
         u.new_preg = 0;
@@ -798,6 +968,7 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
         fl.head++;
         RegisterState& fresh = reg(u.cls.rd.fp, u.new_preg);
         if (fresh.live != 0) fail(t, "model: a register is allocated while a mapping names it");
+        if (fresh.entry >= 0) fail(t, "model: a register is allocated while it holds a buffer entry");
         fresh = RegisterState{};
         fresh.live = 1;
       }
@@ -805,6 +976,15 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
       d.rd = {true, u.cls.rd.fp, u.new_preg};
     }
     d.move_elim = eliminated;
+    d.byp_load = bypassed;
+    counts.bypassed = counts.bypassed || bypassed;
+    if (u.cls.mem == MemKind::Sd || u.cls.mem == MemKind::Fsd) {
+      u.value_preg = d.rs2.preg;
+      u.value_fp = d.rs2.fp;
+    } else if (u.cls.eligible_load()) {
+      u.value_preg = d.rd.preg;
+      u.value_fp = d.rd.fp;
+    }
     d.zero_idiom = u.cls.zero_idiom;
     counts.zero_idioms += u.cls.zero_idiom;
     counts.moves += u.cls.move;
@@ -835,6 +1015,74 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
   dispatch_.occupied = true;
   dispatch_.counted = false;
   dispatch_.expected = out;
+}
+
+// The producer of an ld is an older sd or eligible ld, and that of an fld an
+// older fsd or fld. It is a store of the same group, or a µop of an earlier
+// group in flight at the start of this cycle: with (c, cs) the commit
+// position and U the rows in flight, a position (p, s) with
+// (p - c) mod R < U, s >= cs when p = c, and s below the length of row p.
+// The predictor picks which, so any producer whose value register the load
+// took will do.
+std::string TlmState::producer_error(const Row& row, const DispatchGroup& out, unsigned slot,
+                                     const DispatchSlot& seen, unsigned rows_in_flight) const {
+  const Uop& load = row.uop[slot];
+  const bool fp = load.cls.mem == MemKind::Fld;
+  const MemKind store_kind = fp ? MemKind::Fsd : MemKind::Sd;
+  const MemKind load_kind = fp ? MemKind::Fld : MemKind::Ld;
+  if (!seen.rd.valid || seen.rd.fp != fp) return "bypassed load has a destination of the wrong class";
+  const unsigned value = seen.rd.preg;
+
+  for (unsigned j = 0; j < slot; j++) {
+    const Uop& p = row.uop[j];
+    if (p.cls.mem == store_kind && out.slot[j].rs2.fp == fp && out.slot[j].rs2.preg == value) return "";
+  }
+  for (unsigned age = 0; age < rows_in_flight; age++) {
+    const Row& r = rows_[(commit_row_ + age) % cfg_.rob_rows];
+    if (r.state != RowState::Live || r.serial >= row.serial) {
+      return "model: a row within the rows in flight is not live";
+    }
+    for (unsigned j = age == 0 ? commit_slot_ : 0; j < r.length; j++) {
+      const Uop& p = r.uop[j];
+      const bool kind = p.cls.mem == store_kind || (p.cls.mem == load_kind && p.cls.eligible_load());
+      if (kind && p.value_fp == fp && p.value_preg == value) return "";
+    }
+  }
+  std::ostringstream text;
+  text << "bypassed load takes " << (fp ? "FP" : "integer") << " p" << value
+       << ", which is the value register of no older " << (fp ? "fsd or fld" : "sd or ld")
+       << " in flight at the start of the cycle (commit position " << commit_row_ << "." << commit_slot_ << ", "
+       << rows_in_flight << " rows in flight)";
+  return text.str();
+}
+
+// The prediction events belong to the group completing renaming. A
+// prediction is either made or declined, and never falls in the first group
+// after a mismatch or in a group without an eligible load.
+void TlmState::check_bypass_events(const Cycle& c, const Events& e, bool renamed_now, bool recovery,
+                                   const GroupCounts& counts) {
+  if (!cfg_.membyp) return;
+  const uint64_t t = c.cycle;
+  const bool any = e.byp_predicted || e.byp_made || e.byp_declined;
+  if (!renamed_now) {
+    if (any) fail(t, "a bypass prediction event is raised with no group completing renaming");
+    return;
+  }
+  std::ostringstream text;
+  if (!recovery && e.byp_made != counts.bypassed) {
+    text << "byp_made " << e.byp_made << ", but the dispatched group " << (counts.bypassed ? "has" : "has no")
+         << " bypassed load";
+  } else if (e.byp_predicted != (e.byp_made != e.byp_declined) || (e.byp_made && e.byp_declined)) {
+    text << "byp_predicted " << e.byp_predicted << " byp_made " << e.byp_made << " byp_declined " << e.byp_declined
+         << ": a prediction is either made or declined";
+  } else if (e.byp_predicted && !counts.eligible_load) {
+    text << "byp_predicted for a group without an eligible load";
+  } else if (e.byp_predicted && counts.no_bypass) {
+    text << "byp_predicted in the first group accepted after a mismatch";
+  } else {
+    return;
+  }
+  fail(t, text.str());
 }
 
 // A shared register has at most 2^CounterBits live mappings, and at most
@@ -883,10 +1131,13 @@ void TlmState::commit(const Cycle& c) {
   PendingCommit pending;
   pending.accepted = t;
   for (unsigned i = commit_slot_; i < commit_slot_ + count; i++) {
-    const Uop& u = row.uop[i];
+    Uop& u = row.uop[i];
+    u.committed = true;
+    memory_committed_ += u.cls.eligible_load() || u.cls.store();
     if (!u.cls.rd.valid) continue;
-    pending.release.push_back({u.cls.rd.fp, u.cls.rd.arch, u.old_preg, u.new_preg, u.alloc});
+    pending.release.push_back({i, u.cls.rd.fp, u.cls.rd.arch, u.old_preg, u.new_preg, u.alloc});
     if (u.share) reg(u.cls.rd.fp, u.new_preg).retires++;
+    if (u.share && pending.retire.empty()) pending.retire.push_back({u.cls.rd.fp, u.new_preg});
   }
   commits_.push_back(pending);
   commit_slot_ += count;
@@ -900,27 +1151,215 @@ void TlmState::commit(const Cycle& c) {
   }
 }
 
+// A commit in C2 releases in lane order. A zombie goes out through the
+// highest lane with no committed µop whose old mapping of its class is a
+// register other than p0, so it follows the releases of lower lanes.
 void TlmState::apply_releases(uint64_t t) {
+  const PendingCommit* in_c2 = nullptr;
+  if (!commits_.empty() && commits_.front().accepted + kCommitToRelease == t) in_c2 = &commits_.front();
+  int free_lane[2] = {static_cast<int>(cfg_.width) - 1, static_cast<int>(cfg_.width) - 1};
+  for (int fp = 0; fp < 2; fp++) {
+    std::vector<bool> busy(cfg_.width, false);
+    if (in_c2) {
+      for (const Release& r : in_c2->release) {
+        if (r.fp == static_cast<bool>(fp) && !zero_register(r.fp, r.old_preg)) busy[r.lane] = true;
+      }
+    }
+    free_lane[fp] = -1;
+    for (int lane = static_cast<int>(cfg_.width) - 1; lane >= 0 && free_lane[fp] < 0; lane--) {
+      if (!busy[lane]) free_lane[fp] = lane;
+    }
+  }
+  int zombie = -1;
+  for (unsigned index = 0; index < entries_.size() && zombie < 0; index++) {
+    const Entry& entry = entries_[index];
+    if (entry.valid && entry.zombie && entry.zombie_from <= t && free_lane[entry.fp] >= 0) {
+      zombie = static_cast<int>(index);
+    }
+  }
+  auto release_zombie = [&]() {
+    Entry& entry = entries_[zombie];
+    RegisterState& state = reg(entry.fp, entry.preg);
+    if (state.live != 0) fail(t, "model: a zombie register has a live mapping");
+    state.entry = -1;
+    list(entry.fp).append(entry.preg, t + kReleaseToAlloc - kCommitToRelease);
+    entry = Entry{};
+    zombie = -1;
+  };
+
   while (!commits_.empty() && commits_.front().accepted + kCommitToRelease <= t) {
     const PendingCommit& pending = commits_.front();
-    for (const Release& r : pending.release) {
-      FreeList& fl = list(r.fp);
-      // The register goes back to its list when the commit ends its last live
-      // mapping, in slot order within the commit.
-      if (!zero_register(r.fp, r.old_preg)) {
-        RegisterState& old = reg(r.fp, r.old_preg);
-        if (old.live == 0) fail(t, "model: a commit overwrites a mapping that is not live");
-        old.live--;
-        old.commits++;
-        if (old.live == 0) fl.append(r.old_preg, pending.accepted + kReleaseToAlloc);
+    const bool now = &pending == in_c2;
+    size_t next = 0;
+    for (unsigned lane = 0; lane < cfg_.width; lane++) {
+      for (; next < pending.release.size() && pending.release[next].lane == lane; next++) {
+        const Release& r = pending.release[next];
+        FreeList& fl = list(r.fp);
+        // The register goes back to its list when the commit ends its last
+        // live mapping, which with an entry is when committed exceeds the
+        // referenced count at the start of the cycle.
+        if (!zero_register(r.fp, r.old_preg)) {
+          RegisterState& old = reg(r.fp, r.old_preg);
+          if (old.live == 0) fail(t, "model: a commit overwrites a mapping that is not live");
+          old.live--;
+          old.commits++;
+          bool release = true;
+          if (old.entry >= 0) {
+            Entry& entry = entries_[old.entry];
+            const Entry& start = entries_at_start_[old.entry];
+            const bool held = start.valid && start.fp == entry.fp && start.preg == entry.preg;
+            entry.committed++;
+            release = entry.committed > (held ? start.referenced : entry.referenced);
+            if (release) {
+              entry = Entry{};
+              old.entry = -1;
+            }
+          }
+          if (release && old.live != 0) fail(t, "model: a commit frees a register that keeps a live mapping");
+          const bool undone = old.entry >= 0 && std::find(undone_.begin(), undone_.end(), old.entry) != undone_.end();
+          if (!release && old.live == 0 && !undo_pending(r.fp, r.old_preg) && !undone) {
+            fail(t, "model: a commit ends the last live mapping of a register and does not free it");
+          }
+          if (release) fl.append(r.old_preg, pending.accepted + kReleaseToAlloc);
+        }
+        if (r.alloc) {
+          if (fl.at(fl.committed_head) != r.new_preg) fail(t, "model: committed head out of step with the list");
+          fl.committed_head++;
+        }
+        (r.fp ? fp_arch_map_ : int_arch_map_)[r.arch] = r.new_preg;
       }
-      if (r.alloc) {
-        if (fl.at(fl.committed_head) != r.new_preg) fail(t, "model: committed head out of step with the list");
-        fl.committed_head++;
-      }
-      (r.fp ? fp_arch_map_ : int_arch_map_)[r.arch] = r.new_preg;
+      if (now && zombie >= 0 && static_cast<int>(lane) == free_lane[entries_[zombie].fp]) release_zombie();
+    }
+    for (const auto& retire : pending.retire) {
+      const int index = reg(retire.first, retire.second).entry;
+      if (index >= 0) entries_[index].retired++;
     }
     commits_.pop_front();
+  }
+  if (zombie >= 0) release_zombie();
+}
+
+bool TlmState::undo_pending(bool fp, unsigned preg) const {
+  for (const ShareUndo& undo : episode_.undo) {
+    if (undo.fp == fp && undo.preg == preg) return true;
+  }
+  return false;
+}
+
+// A share of a register with an entry adds to its referenced count, and one
+// of a register without an entry takes the lowest entry free at the start
+// of the cycle.
+void TlmState::share_entry(uint64_t t, bool fp, unsigned preg) {
+  RegisterState& state = reg(fp, preg);
+  if (state.entry >= 0) {
+    entries_[state.entry].referenced++;
+    return;
+  }
+  for (unsigned index = 0; index < entries_.size(); index++) {
+    if (entries_at_start_[index].valid || entries_[index].valid) continue;
+    Entry& entry = entries_[index];
+    entry = Entry{};
+    entry.valid = true;
+    entry.fp = fp;
+    entry.preg = preg;
+    entry.referenced = 1;
+    state.entry = static_cast<int>(index);
+    return;
+  }
+  fail(t, "model: a share finds no entry free at the start of the cycle");
+}
+
+// A restore or walk step lowers referenced for the squashed shares it undoes.
+// An entry left with nothing counted is freed, and one whose committed count
+// exceeds its referenced count is a zombie from the next cycle.
+void TlmState::undo_shares(uint64_t t, const std::function<bool(const ShareUndo&)>& due) {
+  std::vector<int>& touched = undone_;
+  std::vector<ShareUndo>& undo = episode_.undo;
+  for (size_t i = 0; i < undo.size();) {
+    if (!due(undo[i])) {
+      i++;
+      continue;
+    }
+    const int index = reg(undo[i].fp, undo[i].preg).entry;
+    if (index < 0) {
+      fail(t, "model: a squashed share has no buffer entry to undo");
+    } else {
+      entries_[index].referenced--;
+      touched.push_back(index);
+    }
+    undo.erase(undo.begin() + static_cast<std::ptrdiff_t>(i));
+  }
+}
+
+// The step and the commits of its cycle take effect together, so an entry
+// is judged after that cycle's commit free test, which reads referenced as
+// it stood at the start of the cycle.
+void TlmState::settle_undone(uint64_t t) {
+  std::vector<int> touched;
+  touched.swap(undone_);
+  for (int index : touched) {
+    Entry& entry = entries_[index];
+    if (!entry.valid || entry.zombie) continue;
+    RegisterState& state = reg(entry.fp, entry.preg);
+    if (entry.referenced < 0) fail(t, "model: a walk takes referenced below zero");
+    if (entry.referenced <= 0 && entry.committed == 0) {
+      entry = Entry{};
+      state.entry = -1;
+    } else if (entry.committed > entry.referenced && !undo_pending(entry.fp, entry.preg)) {
+      if (state.live != 0) fail(t, "model: an entry becomes a zombie while its register has a live mapping");
+      entry.zombie = true;
+      entry.zombie_from = t + 1;
+    }
+  }
+}
+
+// The snapshot restore falls in the cycle after acceptance, and the
+// exception share walk takes one row a cycle after the copy.
+void TlmState::buffer_steps(uint64_t t) {
+  Episode& ep = episode_;
+  if (!ep.active) return;
+  if (t == ep.restore_at) {
+    const uint64_t from = ep.restore_key;
+    undo_shares(t, [from](const ShareUndo& undo) { return undo.key >= from; });
+  }
+  if (ep.exception && ep.copy != kNever && t > ep.copy && t - ep.copy <= ep.share_order.size()) {
+    const unsigned walked = ep.share_order[t - ep.copy - 1];
+    undo_shares(t, [walked](const ShareUndo& undo) { return undo.row == walked; });
+  }
+}
+
+// Outside a recovery every entry with a committed overwrite (and, with
+// bypass, a retired share) at the start of the cycle loses one from each
+// counter. Whether a zombie, or an entry freed in the same cycle, raises the
+// event is left open.
+void TlmState::trim_entries(uint64_t t, bool recovering, bool unseen, const Events& e) {
+  bool trimmed = false;
+  bool open = false;
+  if (!recovering) {
+    for (unsigned index = 0; index < entries_.size(); index++) {
+      const Entry& start = entries_at_start_[index];
+      Entry& entry = entries_[index];
+      if (!start.valid || start.committed < 1 || (cfg_.membyp && start.retired < 1)) continue;
+      const bool same = entry.valid && entry.fp == start.fp && entry.preg == start.preg;
+      if (!same || start.zombie || entry.zombie) {
+        open = true;
+        continue;
+      }
+      trimmed = true;
+      entry.referenced--;
+      entry.committed--;
+      entry.retired = std::max(0, entry.retired - 1);
+      if (entry.referenced < 0 || entry.committed < 0) fail(t, "model: a trim takes a counter below zero");
+      if (entry.referenced == 0) {
+        reg(entry.fp, entry.preg).entry = -1;
+        entry = Entry{};
+      }
+    }
+  }
+  if (!unseen && e.trim != trimmed && !(open && e.trim)) {
+    std::ostringstream text;
+    text << "trim " << e.trim << ", expected " << trimmed << " by the counters of the buffer";
+    fail(t, text.str());
   }
 }
 
@@ -1019,6 +1458,10 @@ bool TlmState::arbitrate(const Cycle& c, bool accept, const RecoveryPoint& chose
       return false;
     }
     const Uop& u = rows_[fl.row].uop[fl.slot];
+    if (!exception && !u.bypassed && !any_mismatch_target) {
+      fail(t, where.str() + " names a µop that is not a bypassed load");
+      return false;
+    }
     if (exception && (fl.row != commit_row_ || fl.slot != commit_slot_)) {
       fail(t, where.str() + " does not name the commit position");
       return false;
@@ -1045,7 +1488,8 @@ bool TlmState::arbitrate(const Cycle& c, bool accept, const RecoveryPoint& chose
   return accept;
 }
 
-void TlmState::undo_from(uint64_t t, uint64_t point) {
+std::vector<ShareUndo> TlmState::undo_from(uint64_t t, uint64_t point) {
+  std::vector<ShareUndo> shares;
   std::vector<unsigned> order;
   for (unsigned r = 0; r < cfg_.rob_rows; r++) {
     if (rows_[r].state != RowState::Free) order.push_back(r);
@@ -1067,14 +1511,22 @@ void TlmState::undo_from(uint64_t t, uint64_t point) {
         if (undone.live != 1) fail(t, "model: a squashed allocation leaves a mapping behind");
         undone.live = 0;
       }
+      // A bypass can share a register whose other mappings have all been
+      // overwritten and committed, so its squash may end the last one. The
+      // entry then becomes a zombie at the restore or walk step that lowers
+      // its referenced count.
       if (u.share) {
         RegisterState& shared = reg(u.cls.rd.fp, u.new_preg);
-        if (shared.live < 2 || shared.shares == 0) fail(t, "model: a squashed share was the last mapping");
+        if (shared.live == 0 || shared.shares == 0 || (shared.live < 2 && !u.bypassed)) {
+          fail(t, "model: a squashed share was the last mapping");
+        }
         shared.live--;
         shared.shares--;
+        shares.push_back({key(row.serial, static_cast<unsigned>(i)), r, u.cls.rd.fp, u.new_preg});
       }
     }
   }
+  return shares;
 }
 
 void TlmState::recover(uint64_t t, unsigned point_row, unsigned keep, bool exception) {
@@ -1082,13 +1534,15 @@ void TlmState::recover(uint64_t t, unsigned point_row, unsigned keep, bool excep
   const bool fresh = !ep.active;
   const uint64_t point = key(rows_[point_row].serial, keep);
   uint64_t frontier = fresh ? tail_end_ : ep.frontier;
-  const unsigned share_rows = exception && cfg_.movelim ? exception_share_rows() : 0;
+  const std::vector<unsigned> share_order =
+      exception && (cfg_.movelim || cfg_.membyp) ? exception_share_order() : std::vector<unsigned>{};
+  const unsigned share_rows = static_cast<unsigned>(share_order.size());
 
   if (commit_row_ == point_row && keep == 0 && commit_slot_ > 0) {
     fail(t, "recovery point squashes µops that have already committed");
     return;
   }
-  undo_from(t, point);
+  std::vector<ShareUndo> squashed_shares = undo_from(t, point);
 
   // Rows
   const uint64_t point_serial = rows_[point_row].serial;
@@ -1128,12 +1582,16 @@ void TlmState::recover(uint64_t t, unsigned point_row, unsigned keep, bool excep
   }
   ep.accept = t;
   ep.point = point;
+  ep.undo.insert(ep.undo.end(), squashed_shares.begin(), squashed_shares.end());
   if (exception) {
     ep.exception = true;
+    ep.share_order = share_order;
     ep.walk.clear();
     ep.end = kNever;
     ep.copy = kNever;
     ep.share_rows = share_rows;
+    ep.share_unknown = 0;
+    for (unsigned r : share_order) ep.share_unknown += rows_[r].share_unknown && !rows_[r].shares;
     ep.share_walks = 0;
     return;
   }
@@ -1143,7 +1601,11 @@ void TlmState::recover(uint64_t t, unsigned point_row, unsigned keep, bool excep
     const uint64_t snap_point = key(snap.serial, snap.slot + 1);
     if (snap_point >= point && snap_point <= frontier) restore = std::min(restore, snap_point);
   }
-  if (restore != kNever) frontier = restore;
+  if (restore != kNever) {
+    frontier = restore;
+    ep.restore_at = t + 1;
+    ep.restore_key = restore;
+  }
   ep.frontier = frontier;
 
   std::vector<unsigned> walk;
@@ -1162,19 +1624,47 @@ void TlmState::recover(uint64_t t, unsigned point_row, unsigned keep, bool excep
 // Rows between the commit position and the row tail whose group eliminated a
 // move onto a register other than p0. Rows a branch walk has undone, or that a
 // restore has cut off, are past the tail.
-unsigned TlmState::exception_share_rows() const {
+// Whether an older sd or ld of the load's class, in its group or in flight,
+// holds p0 as its value, so a bypass the model never saw may have shared p0.
+bool TlmState::p0_candidate(const Row& row, unsigned slot, unsigned rows_in_flight) const {
+  const bool fp = row.uop[slot].cls.mem == MemKind::Fld;
+  const MemKind store_kind = fp ? MemKind::Fsd : MemKind::Sd;
+  const MemKind load_kind = fp ? MemKind::Fld : MemKind::Ld;
+  auto zero = [&](const Uop& p) {
+    const bool kind = p.cls.mem == store_kind || (p.cls.mem == load_kind && p.cls.eligible_load());
+    return kind && p.value_fp == fp && zero_register(fp, p.value_preg);
+  };
+  for (unsigned j = 0; j < slot; j++) {
+    if (zero(row.uop[j])) return true;
+  }
+  for (unsigned age = 0; age < rows_in_flight; age++) {
+    const Row& r = rows_[(commit_row_ + age) % cfg_.rob_rows];
+    for (unsigned j = age == 0 ? commit_slot_ : 0; j < r.length; j++) {
+      if (zero(r.uop[j])) return true;
+    }
+  }
+  return false;
+}
+
+std::vector<unsigned> TlmState::exception_share_order() const {
   const Episode& ep = episode_;
-  unsigned rows = 0;
+  std::vector<unsigned> rows;
   for (unsigned r = 0; r < cfg_.rob_rows; r++) {
     const Row& row = rows_[r];
-    if (!row.shares || row.passed) continue;
+    if (!(row.shares || row.share_unknown) || row.passed) continue;
     const bool unwalked = ep.active && !ep.exception && std::find(ep.walk.begin(), ep.walk.end(), r) != ep.walk.end();
-    rows += row.state == RowState::Live || (row.state == RowState::Squashed && unwalked);
+    if (row.state == RowState::Live || (row.state == RowState::Squashed && unwalked)) rows.push_back(r);
   }
+  std::sort(rows.begin(), rows.end(), [&](unsigned a, unsigned b) { return rows_[a].serial > rows_[b].serial; });
   return rows;
 }
 
 void TlmState::finish_episode(uint64_t t) {
+  if (!episode_.undo.empty()) {
+    std::ostringstream text;
+    text << "model: " << episode_.undo.size() << " squashed shares were undone by no restore or walk step";
+    fail(t, text.str());
+  }
   for (Snapshot& snap : snaps_) {
     if (snap.free_at_end) snap = Snapshot{};
   }
@@ -1192,5 +1682,7 @@ void Tlm::step(const Cycle& cycle) { state_->step(cycle); }
 bool Tlm::failed() const { return state_->failed; }
 const std::string& Tlm::error() const { return state_->error; }
 uint64_t Tlm::groups_checked() const { return state_->groups_checked; }
+unsigned Tlm::zombies_pending(bool fp) const { return state_->zombies(fp); }
+void Tlm::allow_any_mismatch_target(bool allow) { state_->any_mismatch_target = allow; }
 
 }  // namespace rmr

@@ -22,6 +22,14 @@ class Tlm {
   bool failed() const;
   const std::string& error() const;
   uint64_t groups_checked() const;
+  // Zombie registers of a class not yet back on their list, as of the last
+  // cycle checked.
+  unsigned zombies_pending(bool fp) const;
+
+  // The specification lets a mismatch flush name only a bypassed load. A
+  // build without bypass can reach the mismatch recovery only by naming some
+  // other µop, which this allows.
+  void allow_any_mismatch_target(bool allow);
 
  private:
   std::unique_ptr<TlmState> state_;

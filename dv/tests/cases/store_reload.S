@@ -1,6 +1,7 @@
   .option norvc
 
 #define ITERATIONS 200
+#define RELAY_ITERATIONS 300
 
   .text
   .globl main
@@ -14,6 +15,54 @@ main:
   li    s3, 97
   li    t0, 0x3ff8000000000000
   fmv.d.x fs0, t0
+
+  # RELAY: each group of six reloads a doubleword stored a fixed distance
+  # before, so every pair keeps its distance from one iteration to the next
+  # when groups are cut only at the taken branch.
+  li    s4, RELAY_ITERATIONS
+  addi  s5, s1, 224
+  li    s6, 0
+  li    s7, 0
+  fmv.d.x fs1, t0
+  fmv.d.x fs2, zero
+relay:
+  # sd to ld, one iteration (five rows) back
+  ld    a0, 0(s5)
+  addi  a0, a0, 3
+  sd    a0, 0(s5)
+  xor   t0, a0, s4
+  add   s6, s6, t0
+  addi  s4, s4, -1
+  # fsd to fld, one iteration back
+  fld   ft5, 8(s5)
+  fadd.d ft5, ft5, fs1
+  fsd   ft5, 8(s5)
+  fadd.d fs2, fs2, ft5
+  addi  t1, s4, 5
+  add   s6, s6, t1
+  # sd to ld in one group, then ld to ld one row apart
+  sd    t1, 16(s5)
+  ld    a2, 16(s5)
+  add   s7, s7, a2
+  slli  a3, a2, 2
+  xor   s6, s6, a3
+  addi  a4, s7, 1
+  ld    a5, 16(s5)
+  sub   t2, s7, s6
+  sub   s7, s7, a5
+  addi  a4, a4, 2
+  sd    a4, 24(s5)
+  add   s6, s6, t2
+  # sd to ld in one group
+  sd    s6, 32(s5)
+  ld    a6, 32(s5)
+  add   s7, s7, a6
+  srli  t3, s7, 3
+  add   s6, s6, t3
+  bnez  s4, relay
+  sd    s6, 0(s5)
+  sd    s7, 8(s5)
+  fsd   fs2, 16(s5)
 
 loop:
   # SPILLS AND FILLS ACROSS A CALL
@@ -118,3 +167,4 @@ records:
   .dword 0x9999999999999999, 0xaaaaaaaaaaaaaaaa, 0xbbbbbbbbbbbbbbbb, 0xcccccccccccccccc
   .dword 0xdddddddddddddddd, 0xeeeeeeeeeeeeeeee, 0x0f0f0f0f0f0f0f0f, 0xf0f0f0f0f0f0f0f0
   .zero 96
+  .dword 0x0000000000000005, 0x3ff0000000000000, 0, 0, 0
