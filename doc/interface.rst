@@ -720,8 +720,8 @@ Zombie release
 ~~~~~~~~~~~~~~
 
 Buffer entries are numbered, and a new entry is always the lowest-numbered
-free one. C2 has W release lanes, and lane i serves the i-th µop of the
-commit in C2. A zombie's register is released in the first cycle, from the
+free one. C2 has W release lanes, and lane i serves slot i of the commit
+row, so the lanes of slots that the commit in C2 does not name are idle. A zombie's register is released in the first cycle, from the
 cycle after the restore or walk step that made it, in which C2 has a lane
 with no committed µop whose old mapping of the zombie's class is a
 register other than p0. With no commit in C2 every lane qualifies. One

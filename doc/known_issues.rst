@@ -6,15 +6,9 @@ test or a weakness found by review, with its reason. Tests that fail for a
 reason given here are listed in ``dv/tests/known_failures.list``, so that
 ``make test`` reports them apart and does not fail on them.
 
-Features not built
-------------------
+Checks not built or outside CI
+------------------------------
 
-- Memory bypass and the bypass predictor are not built. ``byp_load`` is
-  always zero and no bypass counts are reported. A bypass-mismatch flush is
-  taken as a recovery to the µop before the load, so the harness and the
-  directed tests already use it. The retired-sharer count for trim (design
-  review SR-2) is kept in the builds with memory bypass for it, and no
-  release through a zombie can happen until it is built.
 - ``make formal`` proves the register invariants by bounded model checking
   only, at depths of 9 to 13 cycles from reset, and no proof is by
   induction. Counter saturation and trim need more cycles than these
@@ -41,23 +35,56 @@ Targets missed
   the limit after each trim, and every decline costs a replay cycle.
   ``replay_move_loop`` eliminates 656 of its moves against the 1,200 the
   harness asks. The ALU and branch stream still renames 6.000 µops a cycle.
-- Area ratio. The default build (move elimination built, bypass not) is
-  1.297 times the plain build in ``make synth`` (17,244 against
-  13,297 µm²), against at most 1.2. The sharing buffer alone is about
-  2,940 µm², against about 1,500 in the architecture's budget: its 13 match
-  ports of 32 entries, the trim with the retired and bias counters, and the
-  snapshot counters. The rename log grows by 390 µm² for its share flags.
-- Timing of the default build. ``make synth`` gives -129 ps at the slow
-  corner, inside the sharing buffer, from the valid bits through the rank
-  of the free entries to an allocated entry's counter, and -17 ps on the
-  walk into the buffer's free-entry count. The plain build meets 400 MHz
-  with +242 ps. The late apply of shares and pops, the walk's row and
-  length read a cycle ahead and the late count of restore frees each moved
-  the worst path, and the free-entry rank is next.
+- Area ratio. The default build (move elimination and bypass) is 1.455
+  times the plain build in ``make synth`` (19,355 against 13,298 µm²),
+  against at most 1.2. Against the plain build the default build adds the
+  sharing buffer (2,826 µm²), the predictor (861 µm², of which the five
+  RAM macros are 712), the rename log's memory kinds, lookup fields,
+  share flags and producer-row read (+1,137), the pipeline's bypass and
+  share logic (+690), the commit map's training request (+276), the map
+  table's hints (+186) and recovery (+61). The buffer alone is about twice
+  its budget in the architecture: its 13 match ports of 32 entries, the
+  trim with the retired and bias counters, and the snapshot counters.
+- Timing of the default build. ``make synth`` gives -16 ps at the slow
+  corner, from the R2 register through the share offers, the buffer's
+  decline and the completion of R2 back into the buffer's free-entry
+  count. Every path group of the architecture's estimates meets on its
+  own (R2 +143 ps, R1 +192 ps, C2 +241 ps). Runs of synthesis on small
+  changes move the worst path by 100 ps or more, so the figure is that of
+  the landed RTL only. The plain build meets 400 MHz with +235 ps.
+- ``bypass_mismatch_store_reload`` makes 56 bypasses against the 100 that
+  the test asks. The figure is the test's own estimate, not a requirement.
+  With random group cuts the trained distance keeps changing, so fewer
+  loads are predicted. The run finds and recovers mismatches as intended.
 
 Weaknesses
 ----------
 
+- Bypass weaknesses found by the review of its plan: a reload of a
+  loop-invariant value chains every bypass onto one register, which
+  saturates, and no hint pre-declines a bypass (design review BY-9).
+  Sequence rows wrap at 1,024 rows, so an old distance-table entry can
+  train a false distance (BY-10). The predictor's dropped-store barrier is
+  never retired, so once it is about 1,024 rows old it can block training
+  of short distances until the next dropped store.
+- A bypass that fails the flight test in R2 is still offered to the buffer
+  in that cycle, off the decline path for timing, so it can take a free
+  entry from a younger move of the group, which is then declined too.
+- Which loads are bypassed is taken from the block and checked against the
+  rules, not predicted: the model does not hold the predictor's tables.
+  The predictor is checked cycle by cycle against its own model only in
+  its unit testbench.
+- A group renamed in the cycle an exception is accepted is never
+  dispatched, so the model cannot see its bypass register. Where an older
+  producer in flight holds p0 as its value, the model accepts either length
+  of the share walk.
+- The formal build has no memory bypass, so ``make formal`` proves nothing
+  about bypass shares or zombies. The invariant checker bound into every
+  simulation does count bypass shares.
+- Mutants cover the predictor (three rows in CI, M37 waived because it
+  edits only the text of an elaboration check) but no row lies in the
+  bypass path of the pipeline or the training request of commit, which
+  were written after the rows were drawn.
 - The model does not check the ``stall_*`` events or ``byp_mismatch``, and
   does not check the free and row counts during a recovery, where the
   specification leaves them open. Which moves are eliminated is taken from

@@ -14,8 +14,10 @@ the design.
   real values through a physical register file, so a wrong mapping shows up
   as a wrong value at commit. Every committed register write is compared
   with Spike's commit log, and the model above runs beside it.
-- The free list and recovery, the two hardest units, have testbenches of
-  their own with reference models.
+- The hardest units have testbenches of their own with reference models:
+  the free list, recovery, the sharing buffer, the bypass predictor (its
+  tables, hashes, training rules, banks, barrier and sweep, compared every
+  cycle) and commit's choice of the trained load and store.
 
 ``make test`` runs all three, on fixed seeds, with assertions on and flops
 that reset does not clear starting random. It ends with the line
@@ -146,19 +148,26 @@ specification fixes around that choice:
   Every other destination takes the next register of its list.
 - The model counts the live mappings of every register. A register goes
   back to its list exactly when a commit ends its last live mapping, in
-  slot order, so the list order and the free counts are predicted exactly
-  (no other release happens while bypass is not built).
+  slot order, so the list order and the free counts are predicted exactly.
+  A zombie left by a squashed bypass is released by the rule given in the
+  interface specification (see Memory bypass).
 - No register has more than 2\ :sup:`CounterBits` live mappings, and at
   most ``ShareEntries`` registers have more than one.
-- ``share_used`` is at least the number of registers with two or more live
-  mappings and at most the number with a live mapping and an unsquashed
-  share, so it is zero after a drain.
+- The model keeps the buffer itself: each entry with its number, register
+  and ``referenced``, ``committed`` and ``retired`` counts, allocated at the
+  lowest entry free at the start of the cycle, raised by shares, commits in
+  C2 and retires, lowered by trims and by the restore and walk steps, and
+  freed by the commit free test, a trim to ``referenced`` zero, a step that
+  leaves both counts zero, or a zombie release. ``share_used`` must equal
+  the entries in use away from recoveries, zombies included.
+- ``trim`` is exact: it is raised in a cycle outside a recovery exactly when
+  an entry has ``committed`` at least one (and, with bypass, ``retired`` at
+  least one) at the start of the cycle. Whether a zombie, or an entry freed
+  in the same cycle, raises it is left open.
 - ``move_eligible`` is exact, ``move_eliminated`` matches the dispatched
   bits, and every eligible move that was not eliminated is matched by one
   pre-decline or decline event, counted no later than the cycle its group
   completes. A group never completes in a cycle with a decline.
-- ``trim`` is never raised during a recovery, and only while some register
-  has both a committed overwrite and a committed share.
 - After an exception, ``decode_ready_o`` rises exactly one cycle after the
   copy plus one cycle for each row in flight whose group eliminated a move
   onto a register other than p0.
@@ -233,22 +242,166 @@ also make sense without it (``share_restore_between_move_and_redefinition``,
 ``share_reset_mid_traffic``) run on the plain build too, where every move
 takes a register of its own.
 
-Tests for the coming features
------------------------------
+Memory bypass
+-------------
 
-These are planned with bypass, and do not exist yet.
+In builds with bypass the model follows ``byp_load`` of each dispatched
+group, as it follows ``move_elim``, because which loads are bypassed depends
+on predictor state trained at commit. It checks the rules of the interface
+specification around that choice:
+
+- Only an ld with a destination or an fld is bypassed, only the oldest such
+  load of its group, and never in the first group accepted at decode after
+  an accepted mismatch.
+- The load's ``rd.preg`` is the value register of a producer of the right
+  kind and class: an older sd or fsd of the same group (its ``rs2``), or an
+  older sd, fsd, ld or fld of an earlier group at most R − 1 rows back (a
+  store's ``rs2``, a load's ``rd``). That producer is neither squashed nor
+  named by a commit accepted before the cycle in which the load's group
+  completes renaming. A producer whose value register is p0 maps the load
+  to p0 with no share.
+- The producer must be in flight at the start of the cycle in which the
+  load's group completes renaming, by the test on the commit position and
+  the rows in flight (``rows_used``) of the interface specification.
+- Any other bypass is a share, counted with the moves in the live mappings
+  of its register and in the limits on mappings and entries. A squashed
+  bypass can end the last live mapping of its register, when every other
+  mapping has been overwritten and committed. Its entry becomes a zombie at
+  the restore or walk step that lowers its ``referenced`` count below
+  ``committed``. The model releases one zombie a cycle, the lowest-numbered
+  entry, from the cycle after that step, in the first cycle in which C2 has
+  a lane free of releases of its class, and appends it after the releases
+  of lower lanes. Lane i is slot i of the commit row. A step and a
+  commit in C2 on one entry in one cycle act together: the commit's free
+  test reads ``referenced`` from the start of the cycle, so an entry that
+  the step lowers while the commit raises ``committed`` past it becomes a
+  zombie rather than a commit release. The free counts, ``share_used`` and
+  every later allocation are then exact.
+- The first group accepted at decode after an accepted mismatch makes no
+  bypass, unless a recovery of another kind is accepted before it.
+- ``byp_predicted`` is raised with exactly one of ``byp_made`` and
+  ``byp_declined``, only for the group completing renaming, only when that
+  group has an eligible load, and never in the first group after a
+  mismatch. ``byp_made`` matches the dispatched bit. ``byp_mismatch`` is
+  raised exactly for an accepted mismatch flush. The total of
+  ``train_dropped`` never exceeds the committed ld, fld and stores.
+- A mismatch flush names a bypassed load. A bypass declined at the buffer
+  also counts a decline, so the decline count of a group may exceed its
+  declined moves by its declined bypass.
+- Rows whose group made a bypass share count in the exception share walk
+  like rows with an eliminated move, in every build with a sharing buffer.
+  This includes the group that completes renaming in the cycle the
+  exception is accepted, which is never dispatched, so only ``byp_made``
+  tells of its bypass. Its row is walked unless the producer's value was
+  p0. When an older sd or ld of the load's class in flight holds p0 as its
+  value, the model cannot tell, and accepts a walk with or without that
+  row.
+
+Builds without bypass can reach the mismatch recovery only with a flush
+that names some other µop. The directed tests that do so
+(``recovery_oldest_wins``, ``dr1_mismatch_cut_row``, the
+``review_mismatch`` tests and ``mixed_random``)
+and the harness runs of those builds tell the model to accept it, and say
+so where they send it.
+
+The harness's load-store unit validates every bypassed load. The load waits
+for its register as well as its sources, never writes its destination, and
+compares the value it loaded with the register. When they differ it sends a
+mismatch flush of kind 1 at the load's row and slot, and the front end
+refetches from the load, with the same PC bits and the history it had at
+the first fetch. Injected mismatches (``--mismatch``) fall only on bypassed
+loads in builds with bypass. A µop younger than a bypassed load that has not
+yet been found equal to its register may have read a wrong value, which the
+mismatch flush then squashes. Its address, store data and branch outcome are
+therefore checked against Spike once every older bypassed load is found
+equal, and dropped if it is squashed first. A bypassed load takes no
+register in the check of the free counts. Every commit request carries the PC bits given
+at decode, bits [``AddrBits`` + 2 : 3] of each load and store address and
+the history of the group, from the front end's own record. Each run prints
+``byp_predicted``, ``byp_made``, ``byp_declined``, ``byp_mismatch`` and
+``train_dropped`` as figures, with ``bypasses_dispatched`` and
+``mismatches_found`` (flushes of loads whose value differed).
+``--target-bypasses`` and ``--target-mismatches`` turn the last two into
+pass conditions.
+
+``store_reload.S`` opens with a relay loop of 300 passes of five groups,
+each group holding one eligible load: sd to ld one pass back, fsd to fld one
+pass back, sd to ld in one group, ld to ld one row apart, and a second sd to
+ld in one group. Each group has at most one store, because commit trains
+one store per request. The rest of the program keeps its spills, struct
+copies, narrow stores read back wide and loads after loads.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Case
-   * - ``bypass_replay_commit_in_flight``
-     - a bypass in a decline replay with the producer's commit in flight
-       (DR-2)
+   * - Run or test
+     - What it shows
+   * - ``bypass_store_reload``, ``bypass_membyp_store_reload``
+     - with groups cut only at taken branches, at least 600 of the relay's
+       1,500 loads bypassed, every value checked against Spike
+   * - ``bypass_mismatch_store_reload``
+     - groups cut at random move producers off their trained distance, and
+       the load-store unit finds and flushes at least one differing value
+   * - ``bypass_recovery_store_reload``, ``bypass_pressure_store_reload``
+     - bypasses with mispredicts, exceptions, injected mismatches,
+       backpressure and row pressure
+   * - ``bypass_pairs``
+     - sd to ld a row apart, sd to ld in one group, ld to ld and fsd to
+       fld, each bypassed from its own producer after training
+   * - ``bypass_width_mismatch``
+     - sw then ld and fsw then fld never bypass, beside an sd to ld pair
+       that does
    * - ``bypass_distance_42``
-     - distances of 42 rows or more (DR-11)
-   * - ``bypass_width_mismatch``, ``bypass_producer_committed``,
-       ``bypass_same_group``
-     - sw then ld and fsw then fld never bypass; producer committed or in
-       the same group
+     - a load 42 rows after its store is never bypassed, beside a pair a row
+       apart that is (DR-11)
+   * - ``bypass_producer_committed``
+     - a trained producer that has committed before its load is renamed is
+       predicted and declined
+   * - ``bypass_mismatch_alias``
+     - a store to the same address between a trained pair, the mismatch
+       flush of the bypassed load, and its refetch renamed without bypass
+   * - ``bypass_mismatch_index_alias``
+     - a store and a load of two addresses with one distance table index
+       train a false pair; each bypass of the load gets a mismatch flush and
+       its refetch is not bypassed
+   * - ``bypass_mismatch_then_branch``, ``bypass_branch_then_mismatch``
+     - a mismatch and a mispredict in one row and one cycle, in both orders;
+       the older wins and ``byp_mismatch`` is raised only when it is the
+       mismatch
+   * - ``bypass_exception_buffer_full``
+     - same-group pairs with commit held fill all 32 entries with bypass
+       shares and decline or pre-decline the rest, then an exception over
+       every row
+   * - ``bypass_rows_full``
+     - a trained load renamed with 41 rows in flight is bypassed from its
+       store at age 40 from the commit row
+   * - ``bypass_mismatch_zombie``
+     - the store and its overwriter commit before the mismatch flush of the
+       bypassed load, leaving a zombie while C2 holds six integer releases;
+       enough groups follow to hand out the whole integer list again
+   * - ``bypass_mismatch_rule_cancelled``
+     - a branch mispredict older than a mismatch is accepted in the next
+       cycle, and the first group after it is bypassed
+   * - ``bypass_exception_unseen_group``
+     - an exception accepted in the cycle a trained load's group completes
+       renaming with a bypass; the group is never dispatched, and the share
+       walk visits its row
+   * - ``bypass_replay_commit_in_flight``
+     - load groups declined for saturated moves and replayed, with the
+       commit delay swept until a commit of the producer's row falls in the
+       decline or the replay cycle of some group, which the test asserts
+       (DR-2); default build only, because it needs moves
+
+The directed tests drive fixed PC bits and a fixed history for each group
+of a loop, so the predictor sees the same load again, and send the PC,
+address and history of each µop at commit. Each starts training after the
+predictor's reset sweep (cycles 0 to 126 after reset), in which every
+training is dropped. No lookup is made in a cycle with a training write, so
+``bypass_pairs`` and ``bypass_rows_full`` commit each iteration whole
+before sending the next. Every load is then looked up and trained once an
+iteration, and is predicted from the third iteration on (a first training
+at confidence 1, a second at 2). The rows of ``bypass_rows_full`` hold nops,
+so the lists last until every row is in flight. They do not execute, so a
+mismatch flush is sent where the test's own stores make the value differ.
+Every directed bypass test runs on the default and membyp builds. On a
+design that never bypasses, each fails at its first bypass assertion.

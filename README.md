@@ -6,18 +6,21 @@ cycle in two stages against 224 integer and 192 FP physical registers, hands
 out the rows of a 252-entry ROB (42 rows of six slots), checkpoints
 low-confidence branches in twelve snapshots, recovers from mispredicts,
 bypass mismatches and exceptions, and releases registers at commit. Moves
-are eliminated by sharing their source register through a 32-entry
-in-flight shared register buffer. It runs on one 400 MHz clock with an
-active-low asynchronous reset.
+are eliminated, and loads predicted to read a value an older store or load
+holds are bypassed, by sharing a register through a 32-entry in-flight
+shared register buffer. It runs on one 400 MHz clock with an active-low
+asynchronous reset.
 
 ```
  decode ─► skid ─► R1 ─────────────────► R2 ───────────────► dispatch register ─► dispatch
-                   decode, links,        assign, select
-                   move chains,          share offers ◄──► sharing buffer (32 entries)
-                   pre-decline           map write, snapshot capture
-                   map reads, hints ◄─── pops ◄── free lists (int, FP, six banks) ◄── releases
-                                         row write ──► rename log
- commit ─► C1 (row read) ─► C2 (architectural map, buffer match, releases, committed heads)
+     │             decode, links,        assign, select
+     │             move chains,          share offers, flight test ◄──► sharing buffer (32 entries)
+     │             producer row read     map write, snapshot capture
+     │             map reads, hints ◄─── pops ◄── free lists (int, FP, six banks) ◄── releases
+     │                  ▲                row write ──► rename log
+     └─ lookup ─► bypass predictor (base, short, long tables; store distance table; RAM macros)
+                                                    ▲ training
+ commit ─► C1 (row read, trained load and store) ─► C2 (architectural map, buffer match, releases)
  resolve ×2, flush ─► recovery: snapshot restore, row walk, exception copy, share walk
 ```
 
@@ -34,6 +37,15 @@ active-low asynchronous reset.
   while their mappings die, with saturation hints and a registered
   free-entry count to decline before the buffer, and a one-cycle replay
   when it declines.
+- Predicted memory bypass of ld and fld from an older sd, fsd, ld or fld
+  of the same class: a TAGE-style predictor (a tagless base table and two
+  tagged tables, 64 entries each, in single-port RAM macros) gives the
+  producer's distance in ROB rows and its slot, R1 reads the producer's
+  row of the rename log, and R2 tests that the producer is still in flight
+  and makes the load a share of its value register. The load-store unit
+  validates the load and flushes on a mismatch. Training at commit uses
+  commit sequence numbers and a 1,024-entry store distance table in
+  register-file macros.
 - Twelve snapshots of the map, the free-list heads and the buffer's
   referenced counters, taken mid-group on low-confidence branches, each on
   its own gated clock. Uncheckpointed branches are recovered by walking
@@ -48,8 +60,8 @@ active-low asynchronous reset.
 - One configuration struct (`rmr_cfg_t`) and five named builds: default,
   plain, move elimination only, bypass only, and a small formal build.
 
-Predicted memory bypass is not built yet. `doc/known_issues.rst` lists it
-with the missed targets and every other open point.
+`doc/known_issues.rst` lists the missed targets and every other open
+point.
 
 ## Measured results
 
@@ -61,20 +73,27 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | µops renamed a cycle on the ALU and branch stream | 6 | 6.000 (`throughput_plain`, `throughput_default`) | `make test` |
 | Decode ready after a checkpointed mispredict | at most 2 cycles | largest 2 | `make test` |
 | Decode ready after a walked mispredict, less the rows walked | at most 2 cycles | largest 2 | `make test` |
-| Eligible moves eliminated on `moves.S` | at least 90% | 64.7% default build, 71.8% move-elimination build (missed) | `make test` |
+| Eligible moves eliminated on `moves.S` | at least 90% | 66.1% default build, 72.7% move-elimination build (missed) | `make test` |
 | µops renamed a cycle on a loop whose move source is never rewritten | 6 | 5.53 (`throughput_move_loop`, missed) | `make test` |
-| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +242 ps; default -129 ps (missed) | `make synth` |
-| Cell area, plain build | as small as its job allows | 13,297 µm² (first release 17,161) | `make synth` |
-| Cell area, default build against the plain build | at most 1.2 | 1.297, with move elimination built and bypass not (missed) | `make synth` |
+| Loads bypassed on `store_reload.S` (default build, whole groups) | counted | 1,613 of 1,936 predicted, no mismatch (`bypass_store_reload`) | `make test` |
+| Bypass mismatches found and recovered on `store_reload.S` with recoveries | recovered | 38 flushes, 2,479 bypasses, Spike log matched (`bypass_recovery_store_reload`) | `make test` |
+| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +235 ps; default -16 ps (missed) | `make synth` |
+| Cell area, plain build | as small as its job allows | 13,298 µm² (first release 17,161) | `make synth` |
+| Cell area, default build against the plain build | at most 1.2 | 1.455, 19,355 µm² with move elimination and bypass (missed) | `make synth` |
 | Flops per snapshot | at most 700 | default 674, plain 546 | `make synth` |
+| Predictor RAM macros | within 4 KB for the three tables | 3 × `fakeram_64x20` (480 bytes) and 2 × `fakeregfile_128x64` for the store distance table, 712 µm² | `make synth` |
 | Paths from an input to an output without a flop | none | none in either build | `make synth` |
-| Mutants killed by their tests | every row, at most two waived | 27 of 30 killed in CI, 3 proved equal to the design, none waived | `make mutants-ci`, `make mutants-equiv` |
+| Mutants killed by their tests | every row, at most two waived | 30 of 34 killed in CI, 3 proved equal to the design, 1 waived (M37) | `make mutants-ci`, `make mutants-equiv` |
 
 The synthesis slacks take an ideal clock and wire loads by fan-out. Hold is
 first timed in layout, which is not run yet. Line and branch coverage
-(`make coverage`) and the planted faults (`make planted`) were not run on
-this release. Of the three rows proved equal, M03 and M31 were proved again
-on this release's decoder and free list, and M28 was not.
+(`make coverage`), the planted faults (`make planted`), the bounded proofs
+(`make formal`) and the equivalence proofs of the mutants
+(`make mutants-equiv`) were not run on this release. The `train_dropped`
+count is high on the store-reload runs (2,878 in `bypass_store_reload`).
+How it splits between extra loads and stores of a commit, load entries
+that give way to a store in the same bank of the store distance table, and
+training lost to the first lookup after a mismatch was not measured.
 
 ## Use
 
