@@ -677,82 +677,21 @@ module rmr_rename_pipe
   end
 
   // REPLAY
-  // Declined moves take registers, and every later slot of their list
-  // moves up in the same window. An operand that passed a declined move
-  // reads the youngest such move's new register.
-  logic [W:0][        W+1:0] replay_int_below;  // bit n: at least n integer allocations below
-  logic [W:0][        W+1:0] replay_fp_below;
-  logic [W:0][CountBits-1:0] replay_int_before;
-  logic [W:0][CountBits-1:0] replay_fp_before;
-
-  always_comb begin
-    replay_group = r2_q;
-    replay_move  = r2_move_q;
-    replay_byp   = r2_byp_q;
-    if ((declined & byp_here) != '0) begin
-      replay_byp.elim  = 1'b0;
-      replay_byp.share = 1'b0;
-    end
-    for (int i = 0; i < W; i++) begin
-      if (declined[i]) begin
-        replay_move.slot[i].elim       = 1'b0;
-        replay_move.slot[i].share      = 1'b0;
-        replay_group.slot[i].alloc_int = ~r2_q.slot[i].rd_fp;
-        replay_group.slot[i].alloc_fp  = r2_q.slot[i].rd_fp;
-      end
-    end
-
-    // Counts as thermometers, as in R1, because the declines come late
-    for (int i = 0; i <= W; i++) begin
-      replay_int_below[i]    = '0;
-      replay_fp_below[i]     = '0;
-      replay_int_below[i][0] = 1'b1;
-      replay_fp_below[i][0]  = 1'b1;
-      for (int k = 0; k < i; k++) begin
-        for (int n = W; n > 0; n--) begin
-          replay_int_below[i][n] = replay_int_below[i][n]
-                                 | (replay_int_below[i][n-1] & replay_group.slot[k].alloc_int);
-          replay_fp_below[i][n] = replay_fp_below[i][n]
-                                | (replay_fp_below[i][n-1] & replay_group.slot[k].alloc_fp);
-        end
-      end
-
-      replay_int_before[i] = '0;
-      replay_fp_before[i]  = '0;
-      for (int n = 1; n <= W; n++) begin
-        if (replay_int_below[i][n] && !replay_int_below[i][n+1]) begin
-          replay_int_before[i] |= CountBits'(n);
-        end
-        if (replay_fp_below[i][n] && !replay_fp_below[i][n+1]) begin
-          replay_fp_before[i] |= CountBits'(n);
-        end
-      end
-    end
-
-    for (int i = 0; i < W; i++) begin
-      replay_group.slot[i].rank = replay_group.slot[i].alloc_fp ? SlotBits'(replay_fp_before[i])
-                                                                : SlotBits'(replay_int_before[i]);
-    end
-    replay_group.int_pops = replay_int_before[W];
-    replay_group.fp_pops  = replay_fp_before[W];
-
-    for (int i = 0; i < W; i++) begin
-      for (int j = 0; j < Operands; j++) begin
-        logic [W-1:0] passed;
-        passed = r2_move_q.slot[i].chain[j] & declined;
-        if (passed != '0) begin
-          replay_group.slot[i].operand[j].link = 1'b1;
-          replay_group.slot[i].operand[j].last = 1'b0;
-          replay_move.slot[i].chain[j]         = '0;
-          for (int k = 0; k < W; k++) begin
-            if (passed[k]) begin
-              replay_group.slot[i].operand[j].slot = SlotBits'(k);
-            end
-          end
-        end
-      end
-    end
-  end
+  rmr_rename_replay #(
+      .Cfg          (Cfg),
+      .stage_group_t(stage_group_t),
+      .stage_move_t (stage_move_t),
+      .stage_byp_t  (stage_byp_t)
+  ) u_replay (
+      .group_i       (r2_q),
+      .move_i        (r2_move_q),
+      .byp_i         (r2_byp_q),
+      .declined_i    (declined),
+      .byp_here_i    (byp_here),
+      .replay_group_o(replay_group),
+      .replay_move_o (replay_move),
+      .replay_byp_o  (replay_byp)
+  );
 
   // MAP WRITES AND POPS
   always_comb begin
