@@ -62,6 +62,10 @@ Units
    * - ``rmr_clock_gate``
      - nothing
      - technology wrapper of the clock gate on each snapshot bank
+   * - ``rmr_rename_replay``
+     - nothing
+     - replay form of a declined group: new registers for declined shares,
+       ranks and pops again in slot order, operands cut at declined moves
    * - ``rmr_rename_bypass``
      - no-bypass flag, predicted load slot, producer value and position
      - lookup launch, producer in R1, value and flight test in R2
