@@ -35,23 +35,27 @@ Targets missed
   the limit after each trim, and every decline costs a replay cycle.
   ``replay_move_loop`` eliminates 656 of its moves against the 1,200 the
   harness asks. The ALU and branch stream still renames 6.000 µops a cycle.
-- Area ratio. The default build (move elimination and bypass) is 1.455
-  times the plain build in ``make synth`` (19,355 against 13,298 µm²),
+- Area ratio. The default build (move elimination and bypass) is 1.457
+  times the plain build in ``make synth`` (19,381 against 13,298 µm²),
   against at most 1.2. Against the plain build the default build adds the
-  sharing buffer (2,826 µm²), the predictor (861 µm², of which the five
+  sharing buffer (2,796 µm²), the predictor (859 µm², of which the five
   RAM macros are 712), the rename log's memory kinds, lookup fields,
-  share flags and producer-row read (+1,137), the pipeline's bypass and
-  share logic (+690), the commit map's training request (+276), the map
-  table's hints (+186) and recovery (+61). The buffer alone is about twice
-  its budget in the architecture: its 13 match ports of 32 entries, the
-  trim with the retired and bias counters, and the snapshot counters.
-- Timing of the default build. ``make synth`` gives -16 ps at the slow
+  share flags and producer-row read (+1,140), the pipeline's bypass, share
+  and replay logic (+794), the commit map's training request (+268), the
+  map table's hints (+144) and recovery (+60). The buffer alone is about
+  twice its budget in the architecture: its 13 match ports of 32 entries,
+  the trim with the retired and bias counters, and the snapshot counters.
+- Timing of the default build. ``make synth`` gives -90 ps at the slow
   corner, from the R2 register through the share offers, the buffer's
   decline and the completion of R2 back into the buffer's free-entry
-  count. Every path group of the architecture's estimates meets on its
-  own (R2 +143 ps, R1 +192 ps, C2 +241 ps). Runs of synthesis on small
-  changes move the worst path by 100 ps or more, so the figure is that of
-  the landed RTL only. The plain build meets 400 MHz with +235 ps.
+  count. The R1, R2 and C2 groups of the architecture's estimates meet on
+  their own (+202, +34 and +203 ps). Synthesis of small changes moves the
+  worst path by 100 ps or more (it was -16 ps one commit earlier, before
+  the replay logic moved into its own module), so the figure is that of
+  the landed RTL only. Two attempts in the buffer (a table of free entries
+  in place of the rank ripple, landed, and registered counts for both
+  outcomes of the group, not landed) did not close it. The plain build
+  meets 400 MHz with +235 ps.
 - ``bypass_mismatch_store_reload`` makes 56 bypasses against the 100 that
   the test asks. The figure is the test's own estimate, not a requirement.
   With random group cuts the trained distance keeps changing, so fewer

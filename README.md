@@ -77,9 +77,9 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | µops renamed a cycle on a loop whose move source is never rewritten | 6 | 5.53 (`throughput_move_loop`, missed) | `make test` |
 | Loads bypassed on `store_reload.S` (default build, whole groups) | counted | 1,613 of 1,936 predicted, no mismatch (`bypass_store_reload`) | `make test` |
 | Bypass mismatches found and recovered on `store_reload.S` with recoveries | recovered | 38 flushes, 2,479 bypasses, Spike log matched (`bypass_recovery_store_reload`) | `make test` |
-| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +235 ps; default -16 ps (missed) | `make synth` |
+| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +235 ps; default -90 ps (missed) | `make synth` |
 | Cell area, plain build | as small as its job allows | 13,298 µm² (first release 17,161) | `make synth` |
-| Cell area, default build against the plain build | at most 1.2 | 1.455, 19,355 µm² with move elimination and bypass (missed) | `make synth` |
+| Cell area, default build against the plain build | at most 1.2 | 1.457, 19,381 µm² with move elimination and bypass (missed) | `make synth` |
 | Flops per snapshot | at most 700 | default 674, plain 546 | `make synth` |
 | Predictor RAM macros | within 4 KB for the three tables | 3 × `fakeram_64x20` (480 bytes) and 2 × `fakeregfile_128x64` for the store distance table, 712 µm² | `make synth` |
 | Paths from an input to an output without a flop | none | none in either build | `make synth` |
