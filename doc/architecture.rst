@@ -30,9 +30,9 @@ Units
      - register fields and classes, moves, zero idioms, memory kinds,
        branches, RAW and WAW links in the group
    * - ``rmr_rename_pipe``
-     - skid buffer, R1, R2, last-group register, dispatch register
+     - skid buffer, R1, R2, last-group register
      - stalls, R1 forwarding pointers, destination assignment, operand
-       select, log row, snapshot capture request, events
+       select, log row, snapshot capture request
    * - ``rmr_map_table``
      - 31 integer and 32 FP mappings, 12 map snapshots
      - 24 read ports, slot-ordered writes, mid-group capture, restore, walk
@@ -66,6 +66,12 @@ Units
      - nothing
      - replay form of a declined group: new registers for declined shares,
        ranks and pops again in slot order, operands cut at declined moves
+   * - ``rmr_rename_dispatch``
+     - dispatch register
+     - dispatch response of a completed group, hold while dispatch stalls
+   * - ``rmr_rename_events``
+     - event register
+     - event counts of the group in R2, stall causes
    * - ``rmr_rename_bypass``
      - no-bypass flag, predicted load slot, producer value and position
      - lookup launch, producer in R1, value and flight test in R2

@@ -89,10 +89,10 @@ Weaknesses
   edits only the text of an elaboration check) but no row lies in the
   bypass path of the pipeline or the training request of commit, which
   were written after the rows were drawn.
-- ``rmr_rename_pipe.sv`` holds about 760 lines of logic before its
-  assertions, past the house limit of about 600, although the bypass and
-  the replay form already sit in modules of their own. The dispatch
-  register and the events are the next parts to move out.
+- ``rmr_rename_pipe.sv`` holds about 690 lines of logic before its
+  assertions, past the house limit of about 600, although the bypass, the
+  replay form, the dispatch register and the events already sit in modules
+  of their own.
 - The model does not check the ``stall_*`` events or ``byp_mismatch``, and
   does not check the free and row counts during a recovery, where the
   specification leaves them open. Which moves are eliminated is taken from

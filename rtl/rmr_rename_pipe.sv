@@ -202,7 +202,6 @@ module rmr_rename_pipe
   logic         r2_valid_q;
   logic         r2_complete;
   stage_group_t r2_q;
-  logic         dispatch_valid_q;
 
   assign accept       = decode_valid_i & decode_ready_q;
   assign r1_advance   = r1_valid_q & (~r2_valid_q | r2_complete) & ~rec_busy_i;
@@ -395,11 +394,10 @@ module rmr_rename_pipe
 
   // A recovery accepted in this cycle does not hold R2 back, because the
   // restore or walk undoes its row, pops and map writes.
-  assign int_short        = r2_q.int_pops > int_window_count_i;
-  assign fp_short         = r2_q.fp_pops > fp_window_count_i;
-  assign dispatch_blocked = dispatch_valid_q & ~dispatch_ready_i;
-  assign r2_ready         = r2_valid_q & ~int_short & ~fp_short & row_avail_i & ~dispatch_blocked;
-  assign r2_complete      = r2_ready & ~decline_any;
+  assign int_short   = r2_q.int_pops > int_window_count_i;
+  assign fp_short    = r2_q.fp_pops > fp_window_count_i;
+  assign r2_ready    = r2_valid_q & ~int_short & ~fp_short & row_avail_i & ~dispatch_blocked;
+  assign r2_complete = r2_ready & ~decline_any;
 
   // R2 REGISTER
   // A declined group stays in R2 in its replay form, whatever else holds it.
@@ -770,143 +768,62 @@ module rmr_rename_pipe
   end
 
   // DISPATCH REGISTER
-  logic          dispatch_valid_d;
-  dispatch_rsp_t dispatch_q;
-  dispatch_rsp_t dispatch_d;
-
-  always_comb begin
-    dispatch_d     = '0;
-    dispatch_d.row = tail_row_i;
-    for (int i = 0; i < W; i++) begin
-      if (r2_q.slot[i].valid) begin
-        dispatch_d.slot[i].valid      = 1'b1;
-        dispatch_d.slot[i].rd.valid   = r2_q.slot[i].rd_valid;
-        dispatch_d.slot[i].rd.fp      = r2_q.slot[i].rd_valid & r2_q.slot[i].rd_fp;
-        dispatch_d.slot[i].rd.preg    = dest_preg[i];
-        dispatch_d.slot[i].move_elim  = r2_move_q.slot[i].elim;
-        dispatch_d.slot[i].byp_load   = byp_here[i];
-        dispatch_d.slot[i].zero_idiom = r2_q.slot[i].zero_idiom;
-        dispatch_d.slot[i].payload    = r2_q.slot[i].payload;
-        if (r2_q.slot[i].src_valid[0]) begin
-          dispatch_d.slot[i].rs1.valid = 1'b1;
-          dispatch_d.slot[i].rs1.fp    = r2_q.slot[i].src_fp[0];
-          dispatch_d.slot[i].rs1.preg  = operand_preg[i][0];
-        end
-        if (r2_q.slot[i].src_valid[1]) begin
-          dispatch_d.slot[i].rs2.valid = 1'b1;
-          dispatch_d.slot[i].rs2.fp    = r2_q.slot[i].src_fp[1];
-          dispatch_d.slot[i].rs2.preg  = operand_preg[i][1];
-        end
-        if (r2_q.slot[i].src_valid[2]) begin
-          dispatch_d.slot[i].rs3.valid = 1'b1;
-          dispatch_d.slot[i].rs3.fp    = r2_q.slot[i].src_fp[2];
-          dispatch_d.slot[i].rs3.preg  = operand_preg[i][2];
-        end
-        if (snap_capture_o && r2_q.snap_slot == SlotBits'(i)) begin
-          dispatch_d.slot[i].snap_valid = 1'b1;
-          dispatch_d.slot[i].snap_id    = snap_free_id;
-        end
-      end
-    end
-  end
-
-  assign dispatch_valid_d = ~kill_i & (r2_complete | dispatch_blocked);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dispatch_valid_q <= 1'b0;
-    end else begin
-      dispatch_valid_q <= dispatch_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r2_complete) begin
-      dispatch_q <= dispatch_d;
-    end
-  end
-
-  assign dispatch_valid_o = dispatch_valid_q;
-  assign dispatch_rsp_o   = dispatch_q;
+  rmr_rename_dispatch #(
+      .Cfg           (Cfg),
+      .dispatch_rsp_t(dispatch_rsp_t),
+      .stage_group_t (stage_group_t),
+      .stage_move_t  (stage_move_t)
+  ) u_dispatch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .dispatch_valid_o(dispatch_valid_o),
+      .dispatch_ready_i(dispatch_ready_i),
+      .dispatch_rsp_o  (dispatch_rsp_o),
+      .blocked_o       (dispatch_blocked),
+      .kill_i          (kill_i),
+      .r2_complete_i   (r2_complete),
+      .r2_row_i        (tail_row_i),
+      .r2_group_i      (r2_q),
+      .r2_move_i       (r2_move_q),
+      .byp_here_i      (byp_here),
+      .dest_preg_i     (dest_preg),
+      .operand_preg_i  (operand_preg),
+      .snap_capture_i  (snap_capture_o),
+      .snap_id_i       (snap_free_id)
+  );
 
   // EVENTS
-  logic   [CountBits-1:0] move_count;
-  logic   [CountBits-1:0] elim_count;
-  logic   [CountBits-1:0] zero_idiom_count;
-  logic   [CountBits-1:0] predecline_saturated_count;
-  logic   [CountBits-1:0] predecline_full_count;
-  logic   [CountBits-1:0] decline_saturated_count;
-  logic   [CountBits-1:0] decline_full_count;
-  event_t                 event_d;
-  event_t                 event_q;
-
-  always_comb begin
-    move_count                 = '0;
-    elim_count                 = '0;
-    zero_idiom_count           = '0;
-    predecline_saturated_count = '0;
-    predecline_full_count      = CountBits'(r2_byp_q.predecline_full);
-    decline_saturated_count    = '0;
-    decline_full_count         = '0;
-    for (int i = 0; i < W; i++) begin
-      move_count = move_count + CountBits'(r2_q.slot[i].move);
-      elim_count = elim_count + CountBits'(r2_move_q.slot[i].elim);
-      zero_idiom_count = zero_idiom_count + CountBits'(r2_q.slot[i].zero_idiom);
-      predecline_saturated_count = predecline_saturated_count
-                                 + CountBits'(r2_move_q.slot[i].predecline_saturated);
-      predecline_full_count = predecline_full_count + CountBits'(r2_move_q.slot[i].predecline_full);
-      decline_saturated_count = decline_saturated_count
-                              + CountBits'(declined_counted[i] & share_saturated_i[i]);
-      decline_full_count = decline_full_count
-                         + CountBits'(declined_counted[i] & !share_saturated_i[i]);
-    end
-  end
-
-  always_comb begin
-    event_d                      = '0;
-    event_d.renamed              = r2_complete ? r2_q.length : '0;
-    event_d.move_eligible        = r2_complete ? move_count : '0;
-    event_d.move_eliminated      = r2_complete ? elim_count : '0;
-    event_d.zero_idiom           = r2_complete ? zero_idiom_count : '0;
-    event_d.predecline_saturated = r2_complete ? predecline_saturated_count : '0;
-    event_d.predecline_full      = r2_complete ? predecline_full_count : '0;
-    event_d.decline_saturated    = decline_saturated_count;
-    event_d.decline_full         = decline_full_count;
-    event_d.trim                 = trim_i;
-    event_d.snap_taken           = snap_capture_o;
-    event_d.snap_unavailable     = r2_complete & r2_q.snap_want & ~snap_any_free;
-    event_d.walk_cycle           = walk_cycle_i;
-    event_d.stall_int_regs       = r2_valid_q & int_short;
-    event_d.stall_fp_regs        = r2_valid_q & fp_short;
-    event_d.stall_row            = r2_valid_q & ~row_avail_i;
-    event_d.stall_dispatch       = r2_valid_q & dispatch_blocked;
-    event_d.stall_recovery       = rec_busy_i;
-    event_d.byp_predicted        = r2_complete & r2_byp_q.predicted;
-    event_d.byp_made             = r2_complete & r2_byp_q.elim;
-    event_d.byp_declined         = r2_complete & r2_byp_q.predicted & ~r2_byp_q.elim;
-    event_d.byp_mismatch         = Cfg.MemByp & mismatch_i;
-    event_d.train_dropped        = Cfg.MemByp ? train_dropped_i : '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_q <= '0;
-    end else begin
-      event_q <= event_d;
-    end
-  end
-
-  assign event_o = event_q;
+  rmr_rename_events #(
+      .Cfg          (Cfg),
+      .event_t      (event_t),
+      .stage_group_t(stage_group_t),
+      .stage_move_t (stage_move_t),
+      .stage_byp_t  (stage_byp_t)
+  ) u_events (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .r2_valid_i        (r2_valid_q),
+      .r2_complete_i     (r2_complete),
+      .r2_group_i        (r2_q),
+      .r2_move_i         (r2_move_q),
+      .r2_byp_i          (r2_byp_q),
+      .declined_i        (declined_counted),
+      .share_saturated_i (share_saturated_i),
+      .trim_i            (trim_i),
+      .snap_capture_i    (snap_capture_o),
+      .snap_any_free_i   (snap_any_free),
+      .int_short_i       (int_short),
+      .fp_short_i        (fp_short),
+      .row_avail_i       (row_avail_i),
+      .dispatch_blocked_i(dispatch_blocked),
+      .rec_busy_i        (rec_busy_i),
+      .walk_cycle_i      (walk_cycle_i),
+      .mismatch_i        (mismatch_i),
+      .train_dropped_i   (train_dropped_i),
+      .event_o           (event_o)
+  );
 
   // ASSERTIONS
-  logic [W-1:0] dispatch_byp;
-
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      dispatch_byp[i] = dispatch_rsp_o.slot[i].byp_load;
-    end
-  end
-
   a_handshake_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {decode_ready_o, dispatch_valid_o, log_alloc_o, snap_capture_o}
@@ -927,19 +844,6 @@ module rmr_rename_pipe
   a_skid_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !skid_valid_q)
   else $error("decode accepted into a full skid buffer");
-
-  a_dispatch_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dispatch_valid_o && !dispatch_ready_i && !kill_i
-    |=> dispatch_valid_o && $stable(
-      dispatch_rsp_o
-  ))
-  else $error("dispatch response changed while stalled");
-
-  a_dispatch_slot0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dispatch_valid_o |-> dispatch_rsp_o.slot[0].valid)
-  else $error("dispatch group without slot 0");
 
   a_pops_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -971,20 +875,9 @@ module rmr_rename_pipe
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         decode_valid_i && decode_req_i.slot[i].valid |-> decode_req_i.slot[i-1].valid)
       else $error("decode slot valids are not a prefix");
-
-      a_dispatch_prefix :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dispatch_valid_o && dispatch_rsp_o.slot[i].valid |-> dispatch_rsp_o.slot[i-1].valid)
-      else $error("dispatch slot valids are not a prefix");
     end
 
     for (genvar k = 0; k < i; k++) begin : gen_pair
-      a_one_snapshot :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dispatch_valid_o && dispatch_rsp_o.slot[i].snap_valid
-        |-> !dispatch_rsp_o.slot[k].snap_valid)
-      else $error("two snapshots in one group");
-
       a_last_writer_unique :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         r2_valid_q && r2_q.slot[i].rd_valid && r2_q.slot[k].rd_valid
@@ -1070,15 +963,6 @@ module rmr_rename_pipe
         else $error("new-register share of a slot that takes no register");
       end
 
-      a_dispatch_elim_source :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dispatch_valid_o && dispatch_rsp_o.slot[i].move_elim
-        |-> (dispatch_rsp_o.slot[i].rs1.valid
-             && dispatch_rsp_o.slot[i].rd.preg == dispatch_rsp_o.slot[i].rs1.preg)
-            || (dispatch_rsp_o.slot[i].rs2.valid
-             && dispatch_rsp_o.slot[i].rd.preg == dispatch_rsp_o.slot[i].rs2.preg))
-      else $error("eliminated move does not take its source register");
-
       for (genvar j = 0; j < Operands; j++) begin : gen_move_operand
         // The buffer declines a suffix of the requests of one register, so
         // a chain meets a decline at its first hop.
@@ -1099,13 +983,6 @@ module rmr_rename_pipe
     a_no_hint :
     assert property (@(posedge clk_i) disable iff (!rst_ni) hint_set_valid_o == '0)
     else $error("saturation hint in a build without move elimination");
-
-    for (genvar i = 0; i < W; i++) begin : gen_plain_slot
-      a_no_move_elim :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dispatch_valid_o |-> !dispatch_rsp_o.slot[i].move_elim)
-      else $error("move_elim set in a build without move elimination");
-    end
   end
 
   // Sharing
@@ -1203,16 +1080,6 @@ module rmr_rename_pipe
     a_byp_flight_declines :
     assert property (@(posedge clk_i) disable iff (!rst_ni) flight_fail |-> decline_any && !r2_complete)
     else $error("flight failure without a decline");
-
-    a_dispatch_byp_slot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_valid_o |-> $onehot0(
-        dispatch_byp
-    ))
-    else $error("more than one bypassed load in a group");
-  end else begin : gen_no_byp_checks
-    a_no_byp_load :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch_valid_o |-> dispatch_byp == '0)
-    else $error("byp_load set in a build without memory bypass");
   end
 
   for (genvar p = 0; p < Ports; p++) begin : gen_port_checks

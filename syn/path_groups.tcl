@@ -25,13 +25,13 @@ set path_groups {
     title   "R2 register and free-list windows through assignment and select"
     from    {u_rename_pipe/r2_* u_rename_pipe/last_preg_q* u_int_free_list/window_* u_fp_free_list/window_*}
     through {}
-    to      {u_map_table/* u_int_free_list/* u_fp_free_list/* u_rename_log/* u_rename_pipe/dispatch_* u_rename_pipe/last_preg_q*}
+    to      {u_map_table/* u_int_free_list/* u_fp_free_list/* u_rename_log/* u_rename_pipe/u_dispatch/dispatch_* u_rename_pipe/last_preg_q*}
   }
   r2_assign {
     title   "R2 register through destination assignment and operand select"
     from    {u_rename_pipe/r2_q*}
     through {}
-    to      {u_map_table/* u_int_free_list/* u_fp_free_list/* u_rename_log/* u_rename_pipe/dispatch_* u_rename_pipe/last_preg_q*}
+    to      {u_map_table/* u_int_free_list/* u_fp_free_list/* u_rename_log/* u_rename_pipe/u_dispatch/dispatch_* u_rename_pipe/last_preg_q*}
   }
   r2_map {
     title   "R2 to the map table and its snapshots"
@@ -55,7 +55,7 @@ set path_groups {
     title   "R2 to the dispatch register"
     from    {u_rename_pipe/r2_* u_rename_pipe/last_preg_q* u_int_free_list/window_* u_fp_free_list/window_*}
     through {}
-    to      {u_rename_pipe/dispatch_*}
+    to      {u_rename_pipe/u_dispatch/dispatch_*}
   }
   c2 {
     title   "Commit C2 to the architectural map and the free lists"

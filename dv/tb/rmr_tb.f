@@ -13,6 +13,8 @@ rtl/rmr_bypass_pred.sv
 rtl/rmr_rename_bypass.sv
 rtl/rmr_rename_r1.sv
 rtl/rmr_rename_replay.sv
+rtl/rmr_rename_dispatch.sv
+rtl/rmr_rename_events.sv
 rtl/rmr_rename_pipe.sv
 rtl/rmr_rat.sv
 rtl/macros/fakeram_64x20.sv
