@@ -92,6 +92,8 @@ set cell_count 0
 set total_area 0.0
 set unit_area [dict create]
 set unit_flops [dict create]
+set unit_macro_area [dict create]
+set unit_macros [dict create]
 foreach cell [get_cells *] {
   set unit [unit_of [get_full_name $cell]]
   set area [get_property $cell area]
@@ -100,6 +102,13 @@ foreach cell [get_cells *] {
     dict set unit_area $unit 0.0
   }
   dict set unit_area $unit [expr {[dict get $unit_area $unit] + $area}]
+  if {[get_property $cell is_macro]} {
+    if {![dict exists $unit_macro_area $unit]} {
+      dict set unit_macro_area $unit 0.0
+    }
+    dict set unit_macro_area $unit [expr {[dict get $unit_macro_area $unit] + $area}]
+    dict incr unit_macros $unit
+  }
   set total_area [expr {$total_area + $area}]
   incr cell_count
 }
@@ -116,6 +125,10 @@ figure registers [dict size $registers]
 figure area_total [format %.3f $total_area]
 foreach unit [lsort [dict keys $unit_area]] {
   figure unit $unit [format %.3f [dict get $unit_area $unit]] [dict get $unit_flops $unit]
+}
+# RAM macros within each unit's area, for units that have any
+foreach unit [lsort [dict keys $unit_macro_area]] {
+  figure unit_macros $unit [format %.3f [dict get $unit_macro_area $unit]] [dict get $unit_macros $unit]
 }
 
 # LAYOUT ESTIMATE
