@@ -42,9 +42,9 @@ Units
        head snapshots
      - six pops and six releases a cycle
    * - ``rmr_rename_log``
-     - 42 rows of six entries, row lengths, tail, commit position, commit
-       sequence row, and with bypass a memory kind per slot and the
-       lookup fields per row
+     - 42 rows of six entries, row lengths, row share flags, tail, commit
+       position, commit sequence row, and with bypass a wide-memory bit per
+       slot and the lookup fields per row
      - row allocation, commit position, cuts, four read ports (commit,
        walk, producer row, and the row lengths)
    * - ``rmr_commit_map``
@@ -159,6 +159,12 @@ Each row entry holds the destination's class and number, whether a register
 was allocated, and the new and old mappings. The log also holds the row
 lengths, the tail row, the commit position and the number of rows in
 flight.
+
+The share flag of a slot is not stored. A destination that was mapped
+without an allocation is a share unless it maps to integer p0, which is
+never shared, so the log rebuilds the flag at each read port from the
+other fields. Each row keeps one flag of its own, set when its group made a
+share, which the exception share walk reads for every row at once.
 
 A row length counts the slots that have not been undone. A cut sets a row's
 length and moves the tail to just after it (or to it, for length zero). If
@@ -315,11 +321,17 @@ and registered. R1 drops the bypass when the slot has the wrong kind or
 class, or is no longer in flight as seen in R1. R2 makes the flight test
 again in each cycle it offers the share.
 
-The rename log keeps, for each row, whether its group was looked up, the
-provider, its confidence, the distance, and a mismatch mark that is set on
-the first group after a bypass mismatch. It also keeps a memory kind per
-slot (``rmr_log_mem_e``), and a store keeps its data register in the
-otherwise unused new-register field.
+The rename log keeps, for each row, the provider, its confidence, the
+distance, and a mismatch mark that is set on the first group after a bypass
+mismatch. A group that was not looked up keeps the provider code none
+(``RmrProviderNone``), so no separate lookup bit is stored. Each slot keeps
+one bit for a wide memory µop (an ld with a destination, an fld, an sd or an
+fsd), and a store keeps its data register in the otherwise unused
+new-register field. A store has no destination, so a narrower store is
+marked in bit 0 of its rd field. The log turns these back into the memory
+kind (``rmr_log_mem_e``) at its read ports: a wide µop with a destination is
+a load, one without a destination a store, and a marked slot without a
+destination a narrower store.
 
 Training
 ~~~~~~~~
@@ -384,6 +396,67 @@ high. The first of these edges ends the cycle before the first cycle after
 reset, so the sweep covers cycles 0 to 126 after reset. During the sweep no
 lookup is made and every training request is dropped and counted. Decode is
 accepted as usual.
+
+Area budget
+-----------
+
+The area target allows the features 0.2 times the plain build, which was
+2,660 µm² over the plain build's 13,298 µm² in ``make synth`` when the split
+was made. We split that sum by part as below.
+A part's figure is its area in the default build less that in the plain
+build, and ``make synth`` prints each against its budget from
+``syn/area_budget.tsv``. The figures in the table are those of the RTL as
+described here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Holds
+     - Now (µm²)
+     - Budget (µm²)
+   * - RAM macros
+     - the base, short and long tables and the two banks of the store
+       distance table
+     - 712
+     - 712
+   * - Predictor logic
+     - lookup hold and tag registers, training stage, barrier, sweep,
+       hashes and write selects
+     - 149
+     - 100
+   * - Sharing buffer
+     - 32 entries and their counters, 12 snapshots of ``referenced`` and
+       valid bits, 13 match ports, trim and zombie release
+     - 2,813
+     - 1,100
+   * - Rename log
+     - a wide-memory bit per slot, lookup fields and share flag per row,
+       commit sequence row, the producer-row read port
+     - 885
+     - 330
+   * - Rename pipeline
+     - bypass in R1 and R2, share offers, move chains and pre-decline in
+       R1, replay, the added events, PC and history in the skid buffer
+     - 797
+     - 300
+   * - Commit map
+     - the C1 PC and address fields of six slots, two training request
+       registers, the choice of load and store
+     - 248
+     - 70
+   * - Map table
+     - saturation hints
+     - 115
+     - 30
+   * - Recovery
+     - the exception share walk
+     - 59
+     - 18
+
+Together with 16 µm² in units without a budget, the default build is
+19,115 µm², 1.435 times the plain build (``make synth``). The known issues
+list the parts that are over their budget.
 
 Gated snapshot clocks
 ---------------------

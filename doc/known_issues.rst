@@ -35,27 +35,36 @@ Targets missed
   the limit after each trim, and every decline costs a replay cycle.
   ``replay_move_loop`` eliminates 656 of its moves against the 1,200 the
   harness asks. The ALU and branch stream still renames 6.000 µops a cycle.
-- Area ratio. The default build (move elimination and bypass) is 1.457
-  times the plain build in ``make synth`` (19,381 against 13,298 µm²),
-  against at most 1.2. Against the plain build the default build adds the
-  sharing buffer (2,796 µm²), the predictor (859 µm², of which the five
-  RAM macros are 712), the rename log's memory kinds, lookup fields,
-  share flags and producer-row read (+1,140), the pipeline's bypass, share
-  and replay logic (+794), the commit map's training request (+268), the
-  map table's hints (+144) and recovery (+60). The buffer alone is about
+- Area ratio. The default build (move elimination and bypass) is 1.435
+  times the plain build in ``make synth`` (19,115 against 13,321 µm²),
+  against at most 1.2. The architecture's area budget splits the 2,660 µm²
+  that the target allows by part, and every part but the RAM macros is
+  over its budget. Against the plain build the default build adds the
+  sharing buffer (2,813 against 1,100 µm²), the predictor's logic (149
+  against 100), the rename log (885 against 330), the pipeline's bypass,
+  share, chain and replay logic (797 against 300), the commit map's
+  training request (248 against 70), the map table's hints (115 against
+  30) and recovery (59 against 18). The buffer alone is about
   twice its budget in the architecture: its 13 match ports of 32 entries,
   the trim with the retired and bias counters, and the snapshot counters.
-- Timing of the default build. ``make synth`` gives -90 ps at the slow
-  corner, from the R2 register through the share offers, the buffer's
-  decline and the completion of R2 back into the buffer's free-entry
-  count. The R1, R2 and C2 groups of the architecture's estimates meet on
-  their own (+202, +34 and +203 ps). Synthesis of small changes moves the
-  worst path by 100 ps or more (it was -16 ps one commit earlier, before
-  the replay logic moved into its own module), so the figure is that of
-  the landed RTL only. Two attempts in the buffer (a table of free entries
+  The log's remaining cost is mostly storage that the features read: 252
+  wide-memory bits, 42 rows of 14 lookup bits and 42 row share flags, with
+  their write enables and read selects. The commit map's is mostly the six
+  slots' PC and address fields held through C1 and the two request
+  registers, which keep training in the cycle after C2.
+- Timing of the default build. ``make synth`` gives -377 ps at the slow
+  corner, from the R2 bypass register through the bypassed slot's share
+  offer, the buffer's decline and the completion of R2 back into the
+  buffer's free-entry count. The R2 groups of the architecture's estimates
+  miss on this path too (-228 ps), while R1 and C2 meet (+204 and
+  +207 ps). Synthesis of small changes moves the worst path by 100 ps or
+  more, so the figure is that of the landed RTL only. It was -90 ps before
+  the rename log and the commit map were made smaller, although no changed
+  logic lies on the path, and -16 ps before the replay logic moved into
+  its own module. Two attempts in the buffer (a table of free entries
   in place of the rank ripple, landed, and registered counts for both
   outcomes of the group, not landed) did not close it. The plain build
-  meets 400 MHz with +235 ps.
+  meets 400 MHz with +295 ps.
 - ``bypass_mismatch_store_reload`` makes 56 bypasses against the 100 that
   the test asks. The figure is the test's own estimate, not a requirement.
   With random group cuts the trained distance keeps changing, so fewer

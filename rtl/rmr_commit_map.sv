@@ -289,8 +289,6 @@ module rmr_commit_map
     logic [W-1:0][Cfg.AddrBits-1:0] c1_addr_q;
     logic [Cfg.HistBits-1:0] c1_history_q;
     logic [SeqRowBits-1:0] c1_seq_row_q;
-    logic [W-1:0][Cfg.PcBits-1:0] c1_slot_pc;
-    logic [W-1:0][Cfg.AddrBits-1:0] c1_slot_addr;
 
     always_ff @(posedge clk_i) begin
       if (accept) begin
@@ -303,36 +301,43 @@ module rmr_commit_map
       end
     end
 
-    // The request lists its µops in commit order, so field i belongs to slot first + i. This
-    // turn runs from flops beside the log read.
-    always_comb begin
-      for (int slot = 0; slot < W; slot++) begin
-        c1_slot_pc[slot]   = '0;
-        c1_slot_addr[slot] = '0;
-        for (int i = 0; i < W; i++) begin
-          if ({1'b0, c1_first_q} + (CountBits + 1)'(i) == (CountBits + 1)'(slot)) begin
-            c1_slot_pc[slot]   = c1_pc_q[i];
-            c1_slot_addr[slot] = c1_addr_q[i];
+    // The request lists its µops in commit order, so field i belongs to slot first + i. The
+    // one-hot picks of the load and the store are turned to field order, not the fields.
+    function automatic logic [W-1:0] field_pick(logic [W-1:0] slot_pick,
+                                                logic [CountBits-1:0] first);
+      logic [W-1:0] pick;
+      for (int i = 0; i < W; i++) begin
+        pick[i] = 1'b0;
+        for (int slot = 0; slot < W; slot++) begin
+          if ({1'b0, first} + (CountBits + 1)'(i) == (CountBits + 1)'(slot)) begin
+            pick[i] = slot_pick[slot];
           end
         end
       end
-    end
+      return pick;
+    endfunction
 
     // Load and store choice
-    logic       [        W-1:0] c1_load;
-    logic       [        W-1:0] c1_store;
-    logic       [        W-1:0] c1_row_load;  // eligible loads of the whole row
-    logic       [        W-1:0] c1_load_pick;
-    logic       [        W-1:0] c1_row_first;
-    logic       [ SlotBits-1:0] c1_load_slot;
-    logic       [ SlotBits-1:0] c1_store_slot;
-    logic       [ SlotBits-1:0] c1_dropped_slot;  // youngest store but the trained one
-    logic                       c1_store_dropped;
-    logic       [CountBits-1:0] c1_load_count;
-    logic       [CountBits-1:0] c1_store_count;
-    logic                       c1_looked_up;
-    logic       [CountBits-1:0] c1_dropped;
-    train_req_t                 c1_req;
+    logic       [           W-1:0] c1_load;
+    logic       [           W-1:0] c1_store;
+    logic       [           W-1:0] c1_row_load;  // eligible loads of the whole row
+    logic       [           W-1:0] c1_load_pick;
+    logic       [           W-1:0] c1_store_pick;
+    logic       [           W-1:0] c1_load_field;
+    logic       [           W-1:0] c1_store_field;
+    logic       [  Cfg.PcBits-1:0] c1_load_pc;
+    logic       [Cfg.AddrBits-1:0] c1_load_addr;
+    logic       [Cfg.AddrBits-1:0] c1_store_addr;
+    logic       [           W-1:0] c1_row_first;
+    logic       [    SlotBits-1:0] c1_load_slot;
+    logic       [    SlotBits-1:0] c1_store_slot;
+    logic       [    SlotBits-1:0] c1_dropped_slot;  // youngest store but the trained one
+    logic                          c1_store_dropped;
+    logic       [   CountBits-1:0] c1_load_count;
+    logic       [   CountBits-1:0] c1_store_count;
+    logic                          c1_looked_up;
+    logic       [   CountBits-1:0] c1_dropped;
+    train_req_t                    c1_req;
 
     always_comb begin
       for (int slot = 0; slot < W; slot++) begin
@@ -354,6 +359,7 @@ module rmr_commit_map
       end
 
       c1_store_slot    = '0;
+      c1_store_pick    = '0;
       c1_dropped_slot  = '0;
       c1_store_dropped = 1'b0;
       c1_load_count    = '0;
@@ -363,6 +369,7 @@ module rmr_commit_map
           c1_store_dropped = c1_store_count != '0;
           c1_dropped_slot  = c1_store_slot;
           c1_store_slot    = SlotBits'(slot);
+          c1_store_pick    = W'(1) << slot;
         end
         c1_load_count  = c1_load_count + CountBits'(c1_load[slot]);
         c1_store_count = c1_store_count + CountBits'(c1_store[slot]);
@@ -375,19 +382,30 @@ module rmr_commit_map
       c1_dropped = c1_load_count + c1_store_count - CountBits'(c1_load != '0)
           - CountBits'(c1_store != '0);
 
+      c1_load_field = field_pick(c1_load_pick, c1_first_q);
+      c1_store_field = field_pick(c1_store_pick, c1_first_q);
+      c1_load_pc = '0;
+      c1_load_addr = '0;
+      c1_store_addr = '0;
+      for (int i = 0; i < W; i++) begin
+        c1_load_pc |= c1_pc_q[i] & {Cfg.PcBits{c1_load_field[i]}};
+        c1_load_addr |= c1_addr_q[i] & {Cfg.AddrBits{c1_load_field[i]}};
+        c1_store_addr |= c1_addr_q[i] & {Cfg.AddrBits{c1_store_field[i]}};
+      end
+
       c1_req = '0;
       c1_req.load_valid = c1_load != '0;
       c1_req.load_fp = c1_entry_i[c1_load_slot].rd_fp;
       c1_req.load_seq = {c1_seq_row_q, c1_load_slot};
-      c1_req.load_pc = c1_slot_pc[c1_load_slot];
-      c1_req.load_addr = c1_slot_addr[c1_load_slot];
+      c1_req.load_pc = c1_load_pc;
+      c1_req.load_addr = c1_load_addr;
       c1_req.history = c1_history_q;
       c1_req.info = c1_looked_up ? c1_pred_i : '0;
       c1_req.store_valid = c1_store != '0;
       c1_req.store_wide = c1_entry_i[c1_store_slot].mem == RmrLogMemStore;
       c1_req.store_fp = c1_entry_i[c1_store_slot].rd_fp;
       c1_req.store_seq = {c1_seq_row_q, c1_store_slot};
-      c1_req.store_addr = c1_slot_addr[c1_store_slot];
+      c1_req.store_addr = c1_store_addr;
       c1_req.store_younger = c1_store_slot > c1_load_slot;
       c1_req.store_dropped = c1_store_dropped;
       c1_req.dropped_seq = {c1_seq_row_q, c1_dropped_slot};

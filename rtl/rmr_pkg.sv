@@ -199,7 +199,8 @@ package rmr_pkg;
   typedef enum logic [1:0] {
     RmrProviderBase  = 2'd0,
     RmrProviderShort = 2'd1,
-    RmrProviderLong  = 2'd2
+    RmrProviderLong  = 2'd2,
+    RmrProviderNone  = 2'd3   // rename log only: the group was not looked up
   } rmr_provider_e;
 
   typedef enum logic {

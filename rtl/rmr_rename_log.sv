@@ -2,72 +2,134 @@
 module rmr_rename_log
   import rmr_pkg::*;
 #(
-  parameter rmr_cfg_t Cfg = RmrCfgDefault,
-  parameter type log_entry_t = logic,
-  parameter type pred_info_t = logic,
-  localparam int unsigned W            = Cfg.Width,
-  localparam int unsigned RowBits      = rmr_row_bits(Cfg),
-  localparam int unsigned CountBits    = rmr_count_bits(Cfg),
-  localparam int unsigned RowCountBits = rmr_row_count_bits(Cfg)
+    parameter  rmr_cfg_t    Cfg          = RmrCfgDefault,
+    parameter  type         log_entry_t  = logic,
+    parameter  type         pred_info_t  = logic,
+    localparam int unsigned W            = Cfg.Width,
+    localparam int unsigned RowBits      = rmr_row_bits(Cfg),
+    localparam int unsigned CountBits    = rmr_count_bits(Cfg),
+    localparam int unsigned RowCountBits = rmr_row_count_bits(Cfg)
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                    alloc_i,
-  input  logic [CountBits-1:0]    alloc_len_i,
-  input  log_entry_t [W-1:0]      alloc_entry_i,
-  input  pred_info_t              alloc_pred_i,
-  output logic [RowBits-1:0]      tail_row_o,
-  output logic                    row_avail_o,
-  output logic [RowCountBits-1:0] rows_used_o,
+    input  logic                          alloc_i,
+    input  logic       [   CountBits-1:0] alloc_len_i,
+    input  log_entry_t [           W-1:0] alloc_entry_i,
+    input  pred_info_t                    alloc_pred_i,
+    output logic       [     RowBits-1:0] tail_row_o,
+    output logic                          row_avail_o,
+    output logic       [RowCountBits-1:0] rows_used_o,
 
-  input  logic                    commit_i,
-  input  logic [CountBits-1:0]    commit_count_i,
-  output logic [RowBits-1:0]      commit_row_o,
-  output logic [CountBits-1:0]    commit_slot_o,
-  output logic [Cfg.SeqRowBits-1:0] commit_seq_row_o,
+    input  logic                      commit_i,
+    input  logic [     CountBits-1:0] commit_count_i,
+    output logic [       RowBits-1:0] commit_row_o,
+    output logic [     CountBits-1:0] commit_slot_o,
+    output logic [Cfg.SeqRowBits-1:0] commit_seq_row_o,
 
-  input  logic [RowBits-1:0]      c1_row_i,
-  output log_entry_t [W-1:0]      c1_entry_o,
-  output pred_info_t              c1_pred_o,
+    input  logic       [RowBits-1:0] c1_row_i,
+    output log_entry_t [      W-1:0] c1_entry_o,
+    output pred_info_t               c1_pred_o,
 
-  input  logic [RowBits-1:0]      prod_row_i,
-  output log_entry_t [W-1:0]      prod_entry_o,
+    input  logic       [RowBits-1:0] prod_row_i,
+    output log_entry_t [      W-1:0] prod_entry_o,
 
-  input  logic [RowBits-1:0]      walk_row_i,
-  input  logic [RowBits-1:0]      walk_row_next_i,
-  output log_entry_t [W-1:0]      walk_entry_o,
-  output logic [Cfg.RobRows-1:0][CountBits-1:0] row_len_o,
-  output logic [Cfg.RobRows-1:0]  row_share_o,
+    input  logic       [    RowBits-1:0]                walk_row_i,
+    input  logic       [    RowBits-1:0]                walk_row_next_i,
+    output log_entry_t [          W-1:0]                walk_entry_o,
+    output logic       [Cfg.RobRows-1:0][CountBits-1:0] row_len_o,
+    output logic       [Cfg.RobRows-1:0]                row_share_o,
 
-  input  logic                    cut_i,
-  input  logic [RowBits-1:0]      cut_row_i,
-  input  logic [CountBits-1:0]    cut_len_i
+    input logic                 cut_i,
+    input logic [  RowBits-1:0] cut_row_i,
+    input logic [CountBits-1:0] cut_len_i
 );
 
   localparam int unsigned Rows = Cfg.RobRows;
   localparam bit Sharing = rmr_sharing(Cfg);
+  localparam int unsigned PregBits = rmr_preg_bits(Cfg);
+  localparam int unsigned ArchBits = rmr_arch_bits(Cfg);
+  localparam int unsigned SlotBits = rmr_slot_bits(Cfg);
+  localparam int unsigned DistBits = rmr_dist_bits(Cfg);
 
-  // Builds without sharing keep no share flag, and builds without bypass no memory kind. They
-  // are masked at the write and at every read, so their storage has no load and is removed by
-  // synthesis.
-  function automatic log_entry_t kept_fields();
-    log_entry_t mask;
-    mask       = '1;
-    mask.share = Sharing;
-    mask.mem   = Cfg.MemByp ? rmr_log_mem_e'('1) : RmrLogMemNone;
-    return mask;
+  // STORED FORMS
+  // A slot keeps one bit of memory kind and no share flag. A narrower store has no
+  // destination, so it is marked in bit 0 of its rd field.
+  typedef struct packed {
+    logic                rd_valid;
+    logic                rd_fp;
+    logic [ArchBits-1:0] rd;        // bit 0 marks a narrower store without rd_valid
+    logic                alloc;
+    logic                wide_mem;  // ld with a destination, fld, sd or fsd
+    logic [PregBits-1:0] new_preg;
+    logic [PregBits-1:0] old_preg;
+  } slot_entry_t;
+
+  // A group that was not looked up keeps the provider code none.
+  typedef struct packed {
+    rmr_provider_e       provider;
+    logic [1:0]          conf;
+    logic [DistBits-1:0] dist_row;
+    logic [SlotBits-1:0] dist_slot;
+    logic                mismatch;
+  } row_pred_t;
+
+  // A destination mapped without an allocation is a share unless it is integer p0, which is
+  // never shared. Every FP register counts, because the FP file has no zero register.
+  function automatic logic made_share(logic rd_valid, logic rd_fp, logic alloc,
+                                      logic [PregBits-1:0] new_preg);
+    return Sharing && rd_valid && !alloc && (rd_fp || new_preg != '0);
   endfunction
 
-  localparam log_entry_t Kept = kept_fields();
+  function automatic log_entry_t unpack_entry(slot_entry_t stored);
+    log_entry_t entry;
+    entry          = '0;
+    entry.rd_valid = stored.rd_valid;
+    entry.rd_fp    = stored.rd_fp;
+    entry.rd       = stored.rd;
+    entry.alloc    = stored.alloc;
+    entry.share    = made_share(stored.rd_valid, stored.rd_fp, stored.alloc, stored.new_preg);
+    entry.new_preg = stored.new_preg;
+    entry.old_preg = stored.old_preg;
+    if (Cfg.MemByp) begin
+      if (stored.wide_mem) begin
+        entry.mem = stored.rd_valid ? RmrLogMemLoad : RmrLogMemStore;
+      end else if (!stored.rd_valid && stored.rd[0]) begin
+        entry.mem = RmrLogMemStoreOther;
+      end
+    end
+    return entry;
+  endfunction
+
+  function automatic row_pred_t pack_pred(pred_info_t info);
+    row_pred_t stored;
+    stored.provider  = info.lookup ? info.provider : RmrProviderNone;
+    stored.conf      = info.conf;
+    stored.dist_row  = info.dist_row;
+    stored.dist_slot = info.dist_slot;
+    stored.mismatch  = info.mismatch;
+    return stored;
+  endfunction
+
+  function automatic pred_info_t unpack_pred(row_pred_t stored);
+    pred_info_t info;
+    info           = '0;
+    info.lookup    = stored.provider != RmrProviderNone;
+    info.provider  = info.lookup ? stored.provider : RmrProviderBase;
+    info.conf      = stored.conf;
+    info.dist_row  = stored.dist_row;
+    info.dist_slot = stored.dist_slot;
+    info.mismatch  = stored.mismatch;
+    return info;
+  endfunction
 
   function automatic logic [RowBits-1:0] next_row(logic [RowBits-1:0] row);
     return (row == RowBits'(Rows - 1)) ? '0 : row + 1'b1;
   endfunction
 
   // STATE
-  log_entry_t [Rows-1:0][W-1:0] entry_q;  // data, not reset
-  pred_info_t [Rows-1:0] pred_q;  // data, not reset
+  slot_entry_t [Rows-1:0][W-1:0] entry_q;  // data, not reset
+  row_pred_t [Rows-1:0] pred_q;  // data, not reset
   logic [Rows-1:0][CountBits-1:0] len_q;
   logic [RowBits-1:0] tail_q;
   logic [RowBits-1:0] commit_row_q;
@@ -157,21 +219,35 @@ module rmr_rename_log
     assign commit_seq_row_o = '0;
   end
 
-  if (!Cfg.MemByp) begin : g_no_pred_input
-    logic unused_pred;
-    assign unused_pred = ^alloc_pred_i;
-  end
-
   // ROWS
-  log_entry_t [W-1:0] alloc_kept;
-  logic               alloc_share;  // the group makes a share
+  slot_entry_t [W-1:0] alloc_kept;
+  row_pred_t           alloc_pred;
+  logic                alloc_share;  // the group makes a share
 
+  // Builds without bypass keep no memory kind. The fields are masked at the write, so their
+  // storage has no load and is removed by synthesis.
   always_comb begin
     alloc_share = 1'b0;
     for (int i = 0; i < W; i++) begin
-      alloc_kept[i] = alloc_entry_i[i] & Kept;
-      alloc_share |= alloc_kept[i].share;
+      logic narrow_store;
+      narrow_store = Cfg.MemByp && alloc_entry_i[i].mem == RmrLogMemStoreOther;
+      alloc_kept[i].rd_valid = alloc_entry_i[i].rd_valid;
+      alloc_kept[i].rd_fp = alloc_entry_i[i].rd_fp;
+      alloc_kept[i].rd = alloc_entry_i[i].rd_valid ? alloc_entry_i[i].rd : ArchBits'(narrow_store);
+      alloc_kept[i].alloc = alloc_entry_i[i].alloc;
+      alloc_kept[i].wide_mem = Cfg.MemByp
+          && alloc_entry_i[i].mem inside {RmrLogMemLoad, RmrLogMemStore};
+      alloc_kept[i].new_preg = alloc_entry_i[i].new_preg;
+      alloc_kept[i].old_preg = alloc_entry_i[i].old_preg;
+      alloc_share |= Sharing && alloc_entry_i[i].share;
     end
+  end
+
+  assign alloc_pred = pack_pred(alloc_pred_i);
+
+  if (!Cfg.MemByp) begin : g_no_pred_input
+    logic unused_pred;
+    assign unused_pred = ^alloc_pred;
   end
 
   for (genvar row = 0; row < Rows; row++) begin : g_row
@@ -216,7 +292,7 @@ module rmr_rename_log
     if (Cfg.MemByp) begin : g_pred
       always_ff @(posedge clk_i) begin
         if (alloc_here) begin
-          pred_q[row] <= alloc_pred_i;
+          pred_q[row] <= alloc_pred;
         end
       end
     end else begin : g_no_pred
@@ -235,30 +311,36 @@ module rmr_rename_log
   // READS
   // The reads are AND-OR selects, so an index past the last row reads zero instead of an
   // undefined value when the row count is no power of two.
+  slot_entry_t [W-1:0] c1_stored;
+  row_pred_t           c1_pred_stored;
+  slot_entry_t [W-1:0] prod_stored;
+  slot_entry_t [W-1:0] walk_stored;
+
   always_comb begin
-    commit_len = '0;
-    c1_entry_o = '0;
-    c1_pred_o  = '0;
+    commit_len     = '0;
+    c1_stored      = '0;
+    c1_pred_stored = '0;
     for (int row = 0; row < Rows; row++) begin
       commit_len |= len_q[row] & {CountBits{commit_row_q == RowBits'(row)}};
-      c1_entry_o |= entry_q[row] & {$bits(entry_q[row]) {c1_row_i == RowBits'(row)}};
-      c1_pred_o  |= pred_q[row] & {$bits(pred_q[row]) {c1_row_i == RowBits'(row)}};
+      c1_stored |= entry_q[row] & {$bits(entry_q[row]) {c1_row_i == RowBits'(row)}};
+      c1_pred_stored |= pred_q[row] & {$bits(pred_q[row]) {c1_row_i == RowBits'(row)}};
     end
     for (int i = 0; i < W; i++) begin
-      c1_entry_o[i] &= Kept;
+      c1_entry_o[i] = unpack_entry(c1_stored[i]);
     end
+    c1_pred_o = Cfg.MemByp ? unpack_pred(c1_pred_stored) : '0;
   end
 
   // Producer row for R1, read whole because R2 picks the slot late
   always_comb begin
-    prod_entry_o = '0;
+    prod_stored = '0;
     if (Cfg.MemByp) begin
       for (int row = 0; row < Rows; row++) begin
-        prod_entry_o |= entry_q[row] & {$bits(entry_q[row]) {prod_row_i == RowBits'(row)}};
+        prod_stored |= entry_q[row] & {$bits(entry_q[row]) {prod_row_i == RowBits'(row)}};
       end
-      for (int i = 0; i < W; i++) begin
-        prod_entry_o[i] &= Kept;
-      end
+    end
+    for (int i = 0; i < W; i++) begin
+      prod_entry_o[i] = Cfg.MemByp ? unpack_entry(prod_stored[i]) : '0;
     end
   end
 
@@ -269,12 +351,12 @@ module rmr_rename_log
   log_entry_t [W-1:0] walk_entry_d;
 
   always_comb begin
-    walk_entry_d = '0;
+    walk_stored = '0;
     for (int row = 0; row < Rows; row++) begin
-      walk_entry_d |= entry_q[row] & {$bits(entry_q[row]) {walk_row_next_i == RowBits'(row)}};
+      walk_stored |= entry_q[row] & {$bits(entry_q[row]) {walk_row_next_i == RowBits'(row)}};
     end
     for (int i = 0; i < W; i++) begin
-      walk_entry_d[i] &= Kept;
+      walk_entry_d[i] = unpack_entry(walk_stored[i]);
     end
   end
 
@@ -289,8 +371,9 @@ module rmr_rename_log
 
   // ASSERTIONS
   a_walk_row_read_ahead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(rst_ni) |-> walk_row_i == walk_row_read_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> walk_row_i == walk_row_read_q)
   else $error("walk row %0d was not read a cycle ahead", walk_row_i);
 
   logic [RowBits:0] tail_sum;  // commit row plus rows in flight, before the wrap
@@ -368,6 +451,28 @@ module rmr_rename_log
     a_mem_only_with_bypass :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !alloc_i || Cfg.MemByp || alloc_entry_i[i].mem == RmrLogMemNone);
+
+    // The share flag is not stored, so the rule that rebuilds it must hold at every write.
+    a_share_rebuilt :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !alloc_i || (Sharing && alloc_entry_i[i].share) == made_share(
+        alloc_entry_i[i].rd_valid,
+        alloc_entry_i[i].rd_fp,
+        alloc_entry_i[i].alloc,
+        alloc_entry_i[i].new_preg
+    ))
+    else
+      $error(
+          "slot %0d: share flag %0d does not follow from its mapping", i, alloc_entry_i[i].share
+      );
+
+    a_narrow_store_no_rd :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !alloc_i || alloc_entry_i[i].rd_valid || alloc_entry_i[i].rd == '0);
   end
+
+  a_lookup_provider :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(alloc_i && Cfg.MemByp && alloc_pred_i.lookup) || alloc_pred_i.provider != RmrProviderNone);
 
 endmodule

@@ -24,6 +24,11 @@ ESTIMATES = (
 
 # Figures of an earlier release, printed beside the plain build
 RELEASE_FIGURES = Path(__file__).resolve().parent / "plain_release.tsv"
+
+# Area budget of the features by part, and the build it applies to
+BUDGET_FIGURES = Path(__file__).resolve().parent / "area_budget.tsv"
+BUDGET_BUILD = "default"
+BUDGET_SHARES = ("all", "macros", "logic")
 RELEASE_NAME = "plain renamer release"
 MAP_TABLE = "u_map_table"
 
@@ -42,13 +47,15 @@ class ReportError(Exception):
 def read_figures(path):
     if not path.is_file():
         raise ReportError(f"{path} is missing")
-    figures = {"unit": {}, "path": {}, "gate_check": [], "feedthrough": []}
+    figures = {"unit": {}, "unit_macros": {}, "path": {}, "gate_check": [], "feedthrough": []}
     for number, line in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
         fields = line.split("\t")
         kind = fields[0]
         try:
             if kind == "unit":
                 figures["unit"][fields[1]] = (float(fields[2]), int(fields[3]))
+            elif kind == "unit_macros":
+                figures["unit_macros"][fields[1]] = (float(fields[2]), int(fields[3]))
             elif kind == "path":
                 figures["path"][fields[1]] = {
                     "slack": float(fields[2]),
@@ -85,7 +92,32 @@ def read_figures(path):
         raise ReportError(f"{path} has clock gates but no timed clock-gating check")
     if len(figures["feedthrough"]) != figures["port_to_port"] + figures["reset_to_port"]:
         raise ReportError(f"{path}: the port-to-port paths listed disagree with their counts")
+    for unit, (area, _) in figures["unit_macros"].items():
+        if unit not in figures["unit"] or area > figures["unit"][unit][0]:
+            raise ReportError(f"{path}: macros of {unit} do not fit within the unit's area")
     return figures
+
+
+def read_budget(path):
+    """Parts of the area budget: name, unit instance, share of the unit and budget."""
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    parts = []
+    for number, line in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        try:
+            if fields[0] != "part" or len(fields) != 5 or fields[3] not in BUDGET_SHARES:
+                raise ValueError(fields[0])
+            parts.append({"name": fields[1], "unit": fields[2], "share": fields[3], "budget": float(fields[4])})
+        except ValueError as error:
+            raise ReportError(f"{path}:{number}: unreadable line ({error})") from error
+    if not parts:
+        raise ReportError(f"{path} names no part")
+    if len({(part["unit"], part["share"]) for part in parts}) != len(parts):
+        raise ReportError(f"{path} names one share of a unit twice")
+    return parts
 
 
 def read_release(path):
@@ -212,7 +244,46 @@ def verdict(met):
     return "met" if met else "MISSED"
 
 
-def build_report(top, corner, builds, base, data, release):
+def share_area(figures, unit, share):
+    area = figures["unit"].get(unit, (0.0, 0))[0]
+    macros = figures["unit_macros"].get(unit, (0.0, 0))[0]
+    return {"all": area, "macros": macros, "logic": area - macros}[share]
+
+
+def budget_report(builds, base, data, budget):
+    if BUDGET_BUILD not in builds:
+        raise ReportError(f"the area budget applies to build {BUDGET_BUILD}, which was not synthesized")
+    figures = data[BUDGET_BUILD]["figures"]
+    plain = data[base]["figures"]
+    for part in budget:
+        if part["unit"] not in figures["unit"]:
+            raise ReportError(f"build {BUDGET_BUILD} has no unit {part['unit']} for part {part['name']}")
+        if part["share"] != "all" and part["unit"] not in figures["unit_macros"]:
+            raise ReportError(f"build {BUDGET_BUILD} has no macros in {part['unit']} for part {part['name']}")
+    lines = [f"Area budget of the features, build {BUDGET_BUILD} less build {base} by part (um2)"]
+    rows = []
+    for part in budget:
+        now = share_area(figures, part["unit"], part["share"]) - share_area(plain, part["unit"], part["share"])
+        share = "" if part["share"] == "all" else part["share"]
+        rows.append([part["name"], part["unit"], share, f"{now:.1f}", f"{part['budget']:.0f}",
+                     "met" if now <= part["budget"] else "over"])
+    budgeted = {part["unit"] for part in budget}
+    other = [unit for unit in sorted(set(figures["unit"]) | set(plain["unit"])) if unit not in budgeted]
+    other_now = sum(share_area(figures, unit, "all") - share_area(plain, unit, "all") for unit in other)
+    rows.append(["other units", ", ".join(other), "", f"{other_now:.1f}", "0",
+                 "met" if other_now <= 0 else "over"])
+    total_now = float(figures["area_total"]) - float(plain["area_total"])
+    total_budget = sum(part["budget"] for part in budget)
+    rows.append(["total", "", "", f"{total_now:.1f}", f"{total_budget:.0f}",
+                 "met" if total_now <= total_budget else "over"])
+    lines += format_table(["part", "unit", "share", "now", "budget", "verdict"], rows)
+    ratio = float(figures["area_total"]) / float(plain["area_total"])
+    lines.append(f"Build {BUDGET_BUILD} is {ratio:.3f} times build {base}, against at most {AREA_RATIO_LIMIT}: "
+                 f"{verdict(ratio <= AREA_RATIO_LIMIT)}")
+    return lines
+
+
+def build_report(top, corner, builds, base, data, release, budget):
     lines = []
     failures = []
     first = data[builds[0]]["figures"]
@@ -261,6 +332,10 @@ def build_report(top, corner, builds, base, data, release):
         )
         if same_size:
             lines.append(f"Note that {build} and {base} give netlists of the same size, so no feature adds area yet.")
+    lines.append("")
+
+    # BUDGET
+    lines += budget_report(builds, base, data, budget)
     lines.append("")
 
     # SNAPSHOTS
@@ -426,6 +501,7 @@ def main():
     data = {}
     try:
         release = read_release(RELEASE_FIGURES)
+        budget = read_budget(BUDGET_FIGURES)
         for build in args.builds:
             folder = args.out / build
             figures = read_figures(folder / "figures.tsv")
@@ -444,12 +520,18 @@ def main():
                         f"build {build}: {unit} has {counted} flops in the netlist "
                         f"and {reported} in the figures"
                     )
+                macro_count = figures["unit_macros"].get(unit, (0.0, 0))[1]
+                if macro_count != macros.get(unit, 0):
+                    raise ReportError(
+                        f"build {build}: {unit} has {macros.get(unit, 0)} macros in the netlist "
+                        f"and {macro_count} in the figures"
+                    )
             data[build] = {
                 "figures": figures,
                 "modules": modules,
                 "snapshot": snapshot_flops(units),
             }
-        lines, failures = build_report(args.top, args.corner, args.builds, args.base, data, release)
+        lines, failures = build_report(args.top, args.corner, args.builds, args.base, data, release, budget)
     except ReportError as error:
         print(f"error: {error}", file=sys.stderr)
         return 1
