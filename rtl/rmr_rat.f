@@ -12,7 +12,7 @@ rtl/rmr_share_buffer.sv
 rtl/rmr_bypass_pred.sv
 rtl/rmr_rename_bypass.sv
 rtl/rmr_rename_r1.sv
-rtl/rmr_rename_replay.sv
+rtl/rmr_rename_r2.sv
 rtl/rmr_rename_dispatch.sv
 rtl/rmr_rename_events.sv
 rtl/rmr_rename_pipe.sv

@@ -211,6 +211,7 @@ module rmr_rat
   logic        [        Ports-1:0][ ArchBits-1:0] map_read_arch;
   logic        [        Ports-1:0][ PregBits-1:0] map_read_preg;
   logic        [        Ports-1:0]                map_read_hint;
+  logic        [        Ports-1:0]                map_read_shared;
   logic        [            W-1:0]                hint_set_valid;
   logic        [            W-1:0]                hint_set_fp;
   logic        [            W-1:0][ ArchBits-1:0] hint_set_arch;
@@ -219,6 +220,7 @@ module rmr_rat
   logic        [            W-1:0]                map_write_fp;
   logic        [            W-1:0][ ArchBits-1:0] map_write_arch;
   logic        [            W-1:0][ PregBits-1:0] map_write_preg;
+  logic        [            W-1:0]                map_write_shared;
   logic        [      IntArch-1:0][ PregBits-1:0] commit_int_map;
   logic        [       FpArch-1:0][ PregBits-1:0] commit_fp_map;
 
@@ -226,11 +228,13 @@ module rmr_rat
   logic        [    CountBits-1:0]                int_window_count;
   logic                                           pop;
   logic        [    CountBits-1:0]                int_pops;
+  logic        [    CountBits-1:0]                int_pop_extra;
   logic        [    CountBits-1:0]                int_snap_pops;
   logic        [FreeCountBits-1:0]                int_free_count;
   logic        [            W-1:0][ PregBits-1:0] fp_window;
   logic        [    CountBits-1:0]                fp_window_count;
   logic        [    CountBits-1:0]                fp_pops;
+  logic        [    CountBits-1:0]                fp_pop_extra;
   logic        [    CountBits-1:0]                fp_snap_pops;
   logic        [FreeCountBits-1:0]                fp_free_count;
 
@@ -287,6 +291,8 @@ module rmr_rat
   logic        [            W-1:0]                share_fp;
   logic        [            W-1:0][ PregBits-1:0] share_preg;
   logic        [            W-1:0]                share_new;
+  logic        [            W-1:0]                share_bypass;
+  logic        [            W-1:0][ PregBits-1:0] share_tag;
   logic        [            W-1:0]                share_decline;
   logic        [            W-1:0]                share_saturated;
   logic        [            W-1:0]                share_limit;
@@ -373,10 +379,12 @@ module rmr_rat
       .map_read_arch_o    (map_read_arch),
       .map_read_preg_i    (map_read_preg),
       .map_read_hint_i    (map_read_hint),
+      .map_read_shared_i  (map_read_shared),
       .map_write_valid_o  (map_write_valid),
       .map_write_fp_o     (map_write_fp),
       .map_write_arch_o   (map_write_arch),
       .map_write_preg_o   (map_write_preg),
+      .map_write_shared_o (map_write_shared),
       .hint_set_valid_o   (hint_set_valid),
       .hint_set_fp_o      (hint_set_fp),
       .hint_set_arch_o    (hint_set_arch),
@@ -384,6 +392,8 @@ module rmr_rat
       .share_fp_o         (share_fp),
       .share_preg_o       (share_preg),
       .share_new_o        (share_new),
+      .share_bypass_o     (share_bypass),
+      .share_tag_o        (share_tag),
       .share_decline_i    (share_decline),
       .share_saturated_i  (share_saturated),
       .share_limit_i      (share_limit),
@@ -394,10 +404,12 @@ module rmr_rat
       .int_window_count_i (int_window_count),
       .pop_o              (pop),
       .int_pops_o         (int_pops),
+      .int_pop_extra_o    (int_pop_extra),
       .int_snap_pops_o    (int_snap_pops),
       .fp_window_i        (fp_window),
       .fp_window_count_i  (fp_window_count),
       .fp_pops_o          (fp_pops),
+      .fp_pop_extra_o     (fp_pop_extra),
       .fp_snap_pops_o     (fp_snap_pops),
       .snap_free_i        (snap_free),
       .snap_capture_o     (snap_capture),
@@ -420,6 +432,19 @@ module rmr_rat
       .train_dropped_i    (train_dropped),
       .event_o            (event_o)
   );
+
+  // PORTS AHEAD OF THE BUFFER, LIST AND MAP CHANGES
+  // The map table has no shared hint yet, so every root counts as needing an
+  // entry. The lists take the whole pop count, declines included. The buffer
+  // still applies every offer and tags a new entry with the offered register.
+  logic [CountBits-1:0] int_pop_total;
+  logic [CountBits-1:0] fp_pop_total;
+  logic                 pending_unused;
+
+  assign map_read_shared = '0;
+  assign int_pop_total   = int_pops + int_pop_extra;
+  assign fp_pop_total    = fp_pops + fp_pop_extra;
+  assign pending_unused  = ^{map_write_shared, share_bypass, share_tag};
 
   // MAPPINGS
   rmr_map_table #(
@@ -464,7 +489,7 @@ module rmr_rat
       .rst_ni         (rst_ni),
       .window_o       (int_window),
       .window_count_o (int_window_count),
-      .pop_count_i    (int_pops),
+      .pop_count_i    (int_pop_total),
       .pop_i          (pop),
       .snap_capture_i (snap_capture),
       .snap_id_i      (snap_capture_id),
@@ -489,7 +514,7 @@ module rmr_rat
       .rst_ni         (rst_ni),
       .window_o       (fp_window),
       .window_count_o (fp_window_count),
-      .pop_count_i    (fp_pops),
+      .pop_count_i    (fp_pop_total),
       .pop_i          (pop),
       .snap_capture_i (snap_capture),
       .snap_id_i      (snap_capture_id),

@@ -38,6 +38,7 @@ module rmr_rename_bypass
     input logic [W-1:0][SlotBits-1:0] value_slot_i,
     input logic [W-1:0][PregBits-1:0] value_map_preg_i,
     input logic [W-1:0]               value_zero_i,
+    input logic [W-1:0]               value_shared_i,
     input logic                       fits_i,
 
     input logic         r2_valid_i,
@@ -56,20 +57,23 @@ module rmr_rename_bypass
     input logic [Cfg.RobRows-1:0][CountBits-1:0] row_len_i,
 
     output stage_byp_t         byp_o,
-    output logic       [W-1:0] bypass_o, // the load takes a value register
+    output logic       [W-1:0] predicted_o,  // the load with a confident prediction
+    output logic       [W-1:0] bypass_o,     // the load taking a value register
 
     // R2
-    input  stage_byp_t                              r2_byp_i,
-    input  logic       [ RowBits-1:0]               r2_row_i,
-    input  logic                                    r2_complete_i,
-    input  logic       [PregBits-1:0]               value_alloc_i,
-    input  logic       [       W-1:0][PregBits-1:0] last_preg_i,
-    input  logic       [       W-1:0][PregBits-1:0] store_data_i,
-    input  logic       [       W-1:0][PregBits-1:0] dest_preg_i,
-    output logic                                    r2_in_flight_o,
-    output logic       [PregBits-1:0]               value_preg_o,
-    output logic       [       W-1:0]               byp_here_o,      // the kept bypass, one-hot
-    output logic                                    byp_zero_o       // its value register is p0
+    input stage_byp_t r2_byp_i,
+    input logic [RowBits-1:0] r2_row_i,
+    input logic r2_complete_i,
+    input logic [PregBits-1:0] value_alloc_i,  // ranked in R1
+    input logic [PregBits-1:0] value_final_alloc_i,  // after the declines
+    input logic [W-1:0][PregBits-1:0] last_preg_i,
+    input logic [W-1:0][PregBits-1:0] store_data_i,
+    input logic [W-1:0][PregBits-1:0] dest_preg_i,
+    output logic r2_in_flight_o,
+    output logic [PregBits-1:0] value_preg_o,
+    output logic [PregBits-1:0] value_final_o,
+    output logic [W-1:0] byp_here_o,  // the kept bypass, one-hot
+    output logic byp_zero_o  // its value register is p0
 );
 
   localparam int unsigned Rows = Cfg.RobRows;
@@ -252,15 +256,21 @@ module rmr_rename_bypass
 
   // R1 RESULT
   // A p0 value from the last group is known only from R2's own result, so it
-  // is registered for R2 and kept out of the pre-decline.
+  // is registered for R2 and kept out of the pre-decline. A value read from
+  // a mapping with the shared hint needs no entry.
   logic found;
   logic zero;
+  logic hinted;
   logic take;
 
   always_comb begin
+    hinted = 1'b0;
+    for (int k = 0; k < W; k++) begin
+      hinted |= same_group & value_shared_i[k] & (slot == SlotBits'(k));
+    end
     found                 = same_group ? same_ok : last_group ? last_ok : log_ok;
     zero                  = same_group ? same_zero : ~last_group & log_zero;
-    take                  = predicted & found & (zero | fits_i);
+    take                  = predicted & found & (zero | hinted | fits_i);
 
     byp_o                 = '0;
     byp_o.elim            = take;
@@ -273,7 +283,8 @@ module rmr_rename_bypass
     byp_o.prod_row        = pred_row_i;
     byp_o.prod_slot       = slot;
     byp_o.predicted       = predicted;
-    byp_o.predecline_full = predicted & found & ~zero & ~fits_i;
+    byp_o.need            = byp_o.share & ~hinted;
+    byp_o.predecline_full = predicted & found & ~zero & ~hinted & ~fits_i;
     byp_o.pred            = pred_valid_i ? pred_info_i : '0;
     byp_o.pred.lookup     = Cfg.MemByp & pred_valid_i;
     byp_o.pred.mismatch   = Cfg.MemByp & r1_no_bypass_q;
@@ -294,7 +305,8 @@ module rmr_rename_bypass
     end
 
     for (int i = 0; i < W; i++) begin
-      bypass_o[i] = take & (load_slot_q == SlotBits'(i));
+      predicted_o[i] = predicted & (load_slot_q == SlotBits'(i));
+      bypass_o[i]    = take & (load_slot_q == SlotBits'(i));
     end
   end
 
@@ -319,15 +331,21 @@ module rmr_rename_bypass
     end
   end
 
+  // Only a value allocated in the group moves with the declines
+  logic [PregBits-1:0] value_outside;
+
   always_comb begin
-    value_preg_o = value_alloc_i | (r2_byp_i.value.map_preg & {PregBits{r2_byp_i.pick_map}});
+    value_outside = r2_byp_i.value.map_preg & {PregBits{r2_byp_i.pick_map}};
     for (int k = 0; k < W; k++) begin
       byp_here_o[k] = r2_byp_i.elim & (r2_byp_i.slot == SlotBits'(k));
-      value_preg_o = value_preg_o
-                   | (last_preg_i[k] & {PregBits{r2_byp_i.pick_last[k]}})
-                   | (last_value_q[k] & {PregBits{r2_byp_i.pick_stored[k]}});
+      value_outside = value_outside
+                    | (last_preg_i[k] & {PregBits{r2_byp_i.pick_last[k]}})
+                    | (last_value_q[k] & {PregBits{r2_byp_i.pick_stored[k]}});
     end
   end
+
+  assign value_preg_o = value_alloc_i | value_outside;
+  assign value_final_o = value_final_alloc_i | value_outside;
 
   assign byp_zero_o = r2_byp_i.zero;
 
@@ -359,9 +377,9 @@ module rmr_rename_bypass
     lookup_o && lookup_load_o |=> load_valid_q && dec_i[load_slot_q].valid)
   else $error("looked-up load is not in R1");
 
-  logic [4*W:0] value_picks;
+  logic [3*W:0] value_picks;
   assign value_picks = {
-    r2_byp_i.pick_last, r2_byp_i.pick_stored, r2_byp_i.pick_int, r2_byp_i.pick_fp, r2_byp_i.pick_map
+    r2_byp_i.pick_last, r2_byp_i.pick_stored, r2_byp_i.pick_slot, r2_byp_i.pick_map
   };
 
   a_value_pick_onehot :

@@ -5,7 +5,6 @@ module rmr_rename_dispatch
     parameter  rmr_cfg_t    Cfg            = RmrCfgDefault,
     parameter  type         dispatch_rsp_t = logic,
     parameter  type         stage_group_t  = logic,
-    parameter  type         stage_move_t   = logic,
     localparam int unsigned W              = Cfg.Width,
     localparam int unsigned Operands       = 4,
     localparam int unsigned PregBits       = rmr_preg_bits(Cfg),
@@ -25,8 +24,8 @@ module rmr_rename_dispatch
     input logic                                                    r2_complete_i,
     input logic         [ RowBits-1:0]                             r2_row_i,
     input stage_group_t                                            r2_group_i,
-    input stage_move_t                                             r2_move_i,
-    input logic         [       W-1:0]                             byp_here_i,
+    input logic         [       W-1:0]                             move_elim_i,     // final outcome
+    input logic         [       W-1:0]                             byp_load_i,
     input logic         [       W-1:0][PregBits-1:0]               dest_preg_i,
     input logic         [       W-1:0][Operands-1:0][PregBits-1:0] operand_preg_i,
     input logic                                                    snap_capture_i,
@@ -48,8 +47,8 @@ module rmr_rename_dispatch
         dispatch_d.slot[i].rd.valid   = r2_group_i.slot[i].rd_valid;
         dispatch_d.slot[i].rd.fp      = r2_group_i.slot[i].rd_valid & r2_group_i.slot[i].rd_fp;
         dispatch_d.slot[i].rd.preg    = dest_preg_i[i];
-        dispatch_d.slot[i].move_elim  = r2_move_i.slot[i].elim;
-        dispatch_d.slot[i].byp_load   = byp_here_i[i];
+        dispatch_d.slot[i].move_elim  = move_elim_i[i];
+        dispatch_d.slot[i].byp_load   = byp_load_i[i];
         dispatch_d.slot[i].zero_idiom = r2_group_i.slot[i].zero_idiom;
         dispatch_d.slot[i].payload    = r2_group_i.slot[i].payload;
         if (r2_group_i.slot[i].src_valid[0]) begin
@@ -97,7 +96,7 @@ module rmr_rename_dispatch
 
   // Only the operands, destination and snapshot fields of R2 are read here.
   logic unused_fields;
-  assign unused_fields = ^{r2_group_i, r2_move_i, operand_preg_i};
+  assign unused_fields = ^{r2_group_i, operand_preg_i};
 
   // ASSERTIONS
   logic [W-1:0] dispatch_byp;

@@ -19,6 +19,8 @@ module rmr_rename_events
     input stage_move_t  r2_move_i,
     input stage_byp_t   r2_byp_i,
 
+    input logic [W-1:0] move_elim_i,        // final outcome
+    input logic         byp_made_i,
     input logic [W-1:0] declined_i,         // buffer declines, flight declines left out
     input logic [W-1:0] share_saturated_i,
     input logic         trim_i,
@@ -58,7 +60,7 @@ module rmr_rename_events
     decline_full_count         = '0;
     for (int i = 0; i < W; i++) begin
       move_count = move_count + CountBits'(r2_group_i.slot[i].move);
-      elim_count = elim_count + CountBits'(r2_move_i.slot[i].elim);
+      elim_count = elim_count + CountBits'(move_elim_i[i]);
       zero_idiom_count = zero_idiom_count + CountBits'(r2_group_i.slot[i].zero_idiom);
       predecline_saturated_count = predecline_saturated_count
                                  + CountBits'(r2_move_i.slot[i].predecline_saturated);
@@ -77,8 +79,8 @@ module rmr_rename_events
     event_d.zero_idiom           = r2_complete_i ? zero_idiom_count : '0;
     event_d.predecline_saturated = r2_complete_i ? predecline_saturated_count : '0;
     event_d.predecline_full      = r2_complete_i ? predecline_full_count : '0;
-    event_d.decline_saturated    = decline_saturated_count;
-    event_d.decline_full         = decline_full_count;
+    event_d.decline_saturated    = r2_complete_i ? decline_saturated_count : '0;
+    event_d.decline_full         = r2_complete_i ? decline_full_count : '0;
     event_d.trim                 = trim_i;
     event_d.snap_taken           = snap_capture_i;
     event_d.snap_unavailable     = r2_complete_i & r2_group_i.snap_want & ~snap_any_free_i;
@@ -89,8 +91,8 @@ module rmr_rename_events
     event_d.stall_dispatch       = r2_valid_i & dispatch_blocked_i;
     event_d.stall_recovery       = rec_busy_i;
     event_d.byp_predicted        = r2_complete_i & r2_byp_i.predicted;
-    event_d.byp_made             = r2_complete_i & r2_byp_i.elim;
-    event_d.byp_declined         = r2_complete_i & r2_byp_i.predicted & ~r2_byp_i.elim;
+    event_d.byp_made             = r2_complete_i & byp_made_i;
+    event_d.byp_declined         = r2_complete_i & r2_byp_i.predicted & ~byp_made_i;
     event_d.byp_mismatch         = Cfg.MemByp & mismatch_i;
     event_d.train_dropped        = Cfg.MemByp ? train_dropped_i : '0;
   end

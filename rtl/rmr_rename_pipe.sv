@@ -51,10 +51,12 @@ module rmr_rename_pipe
     output logic [Ports-1:0][ArchBits-1:0] map_read_arch_o,
     input  logic [Ports-1:0][PregBits-1:0] map_read_preg_i,
     input  logic [Ports-1:0]               map_read_hint_i,
+    input  logic [Ports-1:0]               map_read_shared_i,
     output logic [    W-1:0]               map_write_valid_o,
     output logic [    W-1:0]               map_write_fp_o,
     output logic [    W-1:0][ArchBits-1:0] map_write_arch_o,
     output logic [    W-1:0][PregBits-1:0] map_write_preg_o,
+    output logic [    W-1:0]               map_write_shared_o,
     output logic [    W-1:0]               hint_set_valid_o,
     output logic [    W-1:0]               hint_set_fp_o,
     output logic [    W-1:0][ArchBits-1:0] hint_set_arch_o,
@@ -63,6 +65,8 @@ module rmr_rename_pipe
     output logic [             W-1:0]               share_fp_o,
     output logic [             W-1:0][PregBits-1:0] share_preg_o,
     output logic [             W-1:0]               share_new_o,
+    output logic [             W-1:0]               share_bypass_o,
+    output logic [             W-1:0][PregBits-1:0] share_tag_o,
     input  logic [             W-1:0]               share_decline_i,
     input  logic [             W-1:0]               share_saturated_i,
     input  logic [             W-1:0]               share_limit_i,
@@ -74,10 +78,12 @@ module rmr_rename_pipe
     input  logic [CountBits-1:0]               int_window_count_i,
     output logic                               pop_o,
     output logic [CountBits-1:0]               int_pops_o,
+    output logic [CountBits-1:0]               int_pop_extra_o,
     output logic [CountBits-1:0]               int_snap_pops_o,
     input  logic [        W-1:0][PregBits-1:0] fp_window_i,
     input  logic [CountBits-1:0]               fp_window_count_i,
     output logic [CountBits-1:0]               fp_pops_o,
+    output logic [CountBits-1:0]               fp_pop_extra_o,
     output logic [CountBits-1:0]               fp_snap_pops_o,
 
     input  logic [Cfg.Snapshots-1:0] snap_free_i,
@@ -125,7 +131,7 @@ module rmr_rename_pipe
     logic                        last_writer;
     logic                        alloc_int;
     logic                        alloc_fp;
-    logic [SlotBits-1:0]         rank;         // older slots taking from the same list
+    logic [SlotBits-1:0]         rank;         // older allocations of the same class
     logic [2:0]                  src_valid;
     logic [2:0]                  src_fp;
     logic                        zero_idiom;
@@ -141,6 +147,9 @@ module rmr_rename_pipe
     logic [CountBits-1:0] length;
     logic [CountBits-1:0] int_pops;
     logic [CountBits-1:0] fp_pops;
+    logic [CountBits-1:0] int_takes;  // the pops if every share were declined
+    logic [CountBits-1:0] fp_takes;
+    logic [CountBits-1:0] needs;      // buffer entries the moves need
     logic                 snap_want;
     logic [SlotBits-1:0]  snap_slot;
   } stage_group_t;
@@ -173,13 +182,10 @@ module rmr_rename_pipe
     logic [RowBits-1:0]  prod_row;
     logic [SlotBits-1:0] prod_slot;
     logic                predicted;
-    logic [SlotBits-1:0] value_rank;       // list position of a value allocated in the group
-    logic                value_alloc_int;
-    logic                value_alloc_fp;
+    logic                need;             // needs a buffer entry
     logic [W-1:0]        pick_last;        // value register selects, one-hot over all sources
     logic [W-1:0]        pick_stored;
-    logic [W-1:0]        pick_int;
-    logic [W-1:0]        pick_fp;
+    logic [W-1:0]        pick_slot;        // allocated by a slot of the group
     logic                pick_map;
     logic                predecline_full;
     pred_info_t          pred;
@@ -249,10 +255,9 @@ module rmr_rename_pipe
 
   // R1
   logic [W-1:0][PregBits-1:0] last_preg_q;  // final registers of the group that left R2
-  logic [CountBits-1:0] share_offers;
+  logic [CountBits-1:0] share_needs;
   stage_move_t r1_move;
   stage_move_t r2_move_q;
-  logic r2_replay_q;
   stage_byp_t r1_byp;
   stage_byp_t r2_byp_q;
   logic [W-1:0] r1_bypass;
@@ -262,14 +267,17 @@ module rmr_rename_pipe
   logic [W-1:0][SlotBits-1:0] value_slot;
   logic [W-1:0][PregBits-1:0] value_map_preg;
   logic [W-1:0] value_zero;
+  logic [W-1:0] value_shared;
+  logic [W-1:0] r1_predicted;
   logic bypass_fits;
   logic r2_in_flight;
   logic [W-1:0][PregBits-1:0] store_data;  // rs2 of each slot of R2
-  logic [W-1:0][PregBits-1:0] alloc_preg;  // register taken from a list, p0 if none
   logic [W-1:0][PregBits-1:0] dest_preg;  // final register of the destination
-  logic [W-1:0] byp_here;  // the kept bypass, one-hot
-  logic [PregBits-1:0] value_preg;
+  logic [W-1:0] byp_here;  // the bypass made in R1, one-hot
+  logic [PregBits-1:0] value_preg;  // ranked in R1, for the buffer match
+  logic [PregBits-1:0] value_final;
   logic [PregBits-1:0] value_alloc;  // value register allocated in the group
+  logic [PregBits-1:0] value_alloc_final;
   logic byp_zero;  // value register p0
 
   function automatic logic [RowBits-1:0] next_row(logic [RowBits-1:0] row);
@@ -294,10 +302,11 @@ module rmr_rename_pipe
       .map_read_arch_o     (map_read_arch_o),
       .map_read_preg_i     (map_read_preg_i),
       .map_read_hint_i     (map_read_hint_i),
+      .map_read_shared_i   (map_read_shared_i),
       .r2_valid_i          (r2_valid_q),
       .r2_group_i          (r2_q),
       .r2_move_i           (r2_move_q),
-      .share_offers_i      (share_offers),
+      .share_needs_i       (share_needs),
       .share_free_entries_i(share_free_entries_i),
       .r2_zero_i           (r2_zero),
       .value_link_o        (value_link),
@@ -305,7 +314,9 @@ module rmr_rename_pipe
       .value_slot_o        (value_slot),
       .value_map_preg_o    (value_map_preg),
       .value_zero_o        (value_zero),
+      .value_shared_o      (value_shared),
       .bypass_fits_o       (bypass_fits),
+      .predicted_i         (r1_predicted),
       .bypass_i            (r1_bypass),
       .group_o             (r1_result),
       .move_o              (r1_move)
@@ -321,49 +332,53 @@ module rmr_rename_pipe
         .log_entry_t  (log_entry_t),
         .pred_info_t  (pred_info_t)
     ) u_bypass (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .incoming_i      (incoming),
-        .r1_load_i       (r1_load),
-        .kill_i          (kill_i),
-        .mismatch_i      (mismatch_i),
-        .lookup_o        (lookup_o),
-        .lookup_first_o  (lookup_first_o),
-        .lookup_load_o   (lookup_load_o),
-        .lookup_pc_o     (lookup_pc_o),
-        .lookup_history_o(lookup_history_o),
-        .dec_i           (r1_dec_i),
-        .value_link_i    (value_link),
-        .value_last_i    (value_last),
-        .value_slot_i    (value_slot),
-        .value_map_preg_i(value_map_preg),
-        .value_zero_i    (value_zero),
-        .fits_i          (bypass_fits),
-        .r2_valid_i      (r2_valid_q),
-        .r2_group_i      (r2_q),
-        .pred_valid_i    (pred_valid_i),
-        .pred_confident_i(pred_confident_i),
-        .pred_info_i     (pred_info_i),
-        .pred_row_i      (pred_row_i),
-        .prod_entry_i    (prod_entry_i),
-        .r1_row_i        (r1_row_o),
-        .row_avail_i     (row_avail_i),
-        .commit_row_i    (commit_row_i),
-        .commit_slot_i   (commit_slot_i),
-        .row_len_i       (row_len_i),
-        .byp_o           (r1_byp),
-        .bypass_o        (r1_bypass),
-        .r2_byp_i        (r2_byp_q),
-        .r2_row_i        (tail_row_i),
-        .r2_complete_i   (r2_complete),
-        .value_alloc_i   (value_alloc),
-        .last_preg_i     (last_preg_q),
-        .store_data_i    (store_data),
-        .dest_preg_i     (dest_preg),
-        .r2_in_flight_o  (r2_in_flight),
-        .value_preg_o    (value_preg),
-        .byp_here_o      (byp_here),
-        .byp_zero_o      (byp_zero)
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .incoming_i         (incoming),
+        .r1_load_i          (r1_load),
+        .kill_i             (kill_i),
+        .mismatch_i         (mismatch_i),
+        .lookup_o           (lookup_o),
+        .lookup_first_o     (lookup_first_o),
+        .lookup_load_o      (lookup_load_o),
+        .lookup_pc_o        (lookup_pc_o),
+        .lookup_history_o   (lookup_history_o),
+        .dec_i              (r1_dec_i),
+        .value_link_i       (value_link),
+        .value_last_i       (value_last),
+        .value_slot_i       (value_slot),
+        .value_map_preg_i   (value_map_preg),
+        .value_zero_i       (value_zero),
+        .value_shared_i     (value_shared),
+        .fits_i             (bypass_fits),
+        .r2_valid_i         (r2_valid_q),
+        .r2_group_i         (r2_q),
+        .pred_valid_i       (pred_valid_i),
+        .pred_confident_i   (pred_confident_i),
+        .pred_info_i        (pred_info_i),
+        .pred_row_i         (pred_row_i),
+        .prod_entry_i       (prod_entry_i),
+        .r1_row_i           (r1_row_o),
+        .row_avail_i        (row_avail_i),
+        .commit_row_i       (commit_row_i),
+        .commit_slot_i      (commit_slot_i),
+        .row_len_i          (row_len_i),
+        .byp_o              (r1_byp),
+        .predicted_o        (r1_predicted),
+        .bypass_o           (r1_bypass),
+        .r2_byp_i           (r2_byp_q),
+        .r2_row_i           (tail_row_i),
+        .r2_complete_i      (r2_complete),
+        .value_alloc_i      (value_alloc),
+        .value_final_alloc_i(value_alloc_final),
+        .last_preg_i        (last_preg_q),
+        .store_data_i       (store_data),
+        .dest_preg_i        (dest_preg),
+        .r2_in_flight_o     (r2_in_flight),
+        .value_preg_o       (value_preg),
+        .value_final_o      (value_final),
+        .byp_here_o         (byp_here),
+        .byp_zero_o         (byp_zero)
     );
   end else begin : gen_no_bypass
     assign lookup_o         = 1'b0;
@@ -373,38 +388,36 @@ module rmr_rename_pipe
     assign lookup_history_o = '0;
     assign r1_byp           = '0;
     assign r1_bypass        = '0;
+    assign r1_predicted     = '0;
     assign r2_in_flight     = 1'b1;
     assign value_preg       = '0;
+    assign value_final      = '0;
     assign byp_here         = '0;
     assign byp_zero         = 1'b0;
 
     logic unused_bypass;
     assign unused_bypass = ^{pred_valid_i, pred_confident_i, pred_info_i, prod_entry_i, value_link,
-                             value_last, value_slot, value_map_preg, value_zero, bypass_fits,
-                             commit_row_i, commit_slot_i, row_len_i, mismatch_i, store_data};
+                             value_last, value_slot, value_map_preg, value_zero, value_shared,
+                             bypass_fits, commit_row_i, commit_slot_i, row_len_i, mismatch_i,
+                             store_data, value_alloc, value_alloc_final};
   end
 
   // R2 COMPLETION
+  // The stall counts every share that may be declined, so a decline never
+  // holds the group and the completion stays off the buffer.
   logic         int_short;
   logic         fp_short;
   logic         dispatch_blocked;
-  logic         r2_ready;
-  logic [W-1:0] declined;
-  logic         decline_any;
+  logic [W-1:0] declined;  // renamed as ordinary µops in this cycle
 
   // A recovery accepted in this cycle does not hold R2 back, because the
   // restore or walk undoes its row, pops and map writes.
-  assign int_short   = r2_q.int_pops > int_window_count_i;
-  assign fp_short    = r2_q.fp_pops > fp_window_count_i;
-  assign r2_ready    = r2_valid_q & ~int_short & ~fp_short & row_avail_i & ~dispatch_blocked;
-  assign r2_complete = r2_ready & ~decline_any;
+  assign int_short   = r2_q.int_takes > int_window_count_i;
+  assign fp_short    = r2_q.fp_takes > fp_window_count_i;
+  assign r2_complete = r2_valid_q & ~int_short & ~fp_short & row_avail_i & ~dispatch_blocked;
 
   // R2 REGISTER
-  // A declined group stays in R2 in its replay form, whatever else holds it.
-  logic         r2_valid_d;
-  stage_group_t replay_group;
-  stage_move_t  replay_move;
-  stage_byp_t   replay_byp;
+  logic r2_valid_d;
 
   assign r2_valid_d = ~kill_i & (r1_advance | (r2_valid_q & ~r2_complete));
 
@@ -419,8 +432,6 @@ module rmr_rename_pipe
   always_ff @(posedge clk_i) begin
     if (r1_advance) begin
       r2_q <= r1_result;
-    end else if (decline_any) begin
-      r2_q <= replay_group;
     end
   end
 
@@ -445,152 +456,150 @@ module rmr_rename_pipe
     always_ff @(posedge clk_i) begin
       if (r1_advance) begin
         r2_move_q <= r1_move_on_load;
-      end else if (decline_any) begin
-        r2_move_q <= replay_move;
       end
     end
   end else begin : gen_no_move_state
     assign r2_move_q = '0;
 
     logic unused_move;
-    assign unused_move = ^{r1_move, replay_move};
+    assign unused_move = ^r1_move;
   end
 
-  if (Sharing) begin : gen_replay_state
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        r2_replay_q <= 1'b0;
-      end else begin
-        r2_replay_q <= ~kill_i & (decline_any | (r2_replay_q & ~r2_complete));
-      end
-    end
-  end else begin : gen_no_replay_state
-    assign r2_replay_q = 1'b0;
-
-    logic unused_replay;
-    assign unused_replay = r2_replay_q;
-  end
-
-  // A value allocated in the group is read from the windows by its rank,
-  // which keeps it as short as the destinations.
-  stage_byp_t r1_byp_ranked;
-  stage_byp_t replay_byp_ranked;
-
-  // The value register is one AND-OR over every source in R2, because it
-  // feeds the buffer match ahead of the decline. The selects are therefore
-  // decoded before the register.
-  function automatic stage_byp_t with_picks(stage_byp_t byp);
-    stage_byp_t picked;
-    picked = byp;
-    for (int k = 0; k < W; k++) begin
-      picked.pick_last[k] = ~byp.value.link & byp.value.last & (byp.value.slot == SlotBits'(k));
-      picked.pick_stored[k] = ~byp.value.link & byp.last_value & (byp.value.slot == SlotBits'(k));
-      picked.pick_int[k] = byp.value.link & byp.value_alloc_int & (byp.value_rank == SlotBits'(k));
-      picked.pick_fp[k] = byp.value.link & byp.value_alloc_fp & (byp.value_rank == SlotBits'(k));
-    end
-    picked.pick_map = ~byp.value.link & ~byp.value.last & ~byp.last_value;
-    return picked;
-  endfunction
+  // The value register of the bypass is one AND-OR over every source in
+  // R2, with the selects decoded before the register.
+  stage_byp_t r1_byp_picked;
 
   always_comb begin
-    stage_byp_t r1_ranked;
-    stage_byp_t replay_ranked;
-    r1_ranked     = r1_byp;
-    replay_ranked = replay_byp;
+    logic value_alloc_any;
+    value_alloc_any = 1'b0;
     for (int k = 0; k < W; k++) begin
       if (r1_byp.value.slot == SlotBits'(k)) begin
-        r1_ranked.value_rank      = r1_result.slot[k].rank;
-        r1_ranked.value_alloc_int = r1_result.slot[k].alloc_int;
-        r1_ranked.value_alloc_fp  = r1_result.slot[k].alloc_fp;
-      end
-      if (replay_byp.value.slot == SlotBits'(k)) begin
-        replay_ranked.value_rank      = replay_group.slot[k].rank;
-        replay_ranked.value_alloc_int = replay_group.slot[k].alloc_int;
-        replay_ranked.value_alloc_fp  = replay_group.slot[k].alloc_fp;
+        value_alloc_any = r1_result.slot[k].alloc_int | r1_result.slot[k].alloc_fp;
       end
     end
-    r1_byp_ranked     = with_picks(r1_ranked);
-    replay_byp_ranked = with_picks(replay_ranked);
+    r1_byp_picked = r1_byp;
+    for (int k = 0; k < W; k++) begin
+      r1_byp_picked.pick_last[k] = ~r1_byp.value.link & r1_byp.value.last
+                                 & (r1_byp.value.slot == SlotBits'(k));
+      r1_byp_picked.pick_stored[k] = ~r1_byp.value.link & r1_byp.last_value
+                                   & (r1_byp.value.slot == SlotBits'(k));
+      r1_byp_picked.pick_slot[k] = r1_byp.value.link & value_alloc_any
+                                 & (r1_byp.value.slot == SlotBits'(k));
+    end
+    r1_byp_picked.pick_map = ~r1_byp.value.link & ~r1_byp.value.last & ~r1_byp.last_value;
   end
 
   if (Cfg.MemByp) begin : gen_byp_state
     always_ff @(posedge clk_i) begin
       if (r1_advance) begin
-        r2_byp_q <= r1_byp_ranked;
-      end else if (decline_any) begin
-        r2_byp_q <= replay_byp_ranked;
+        r2_byp_q <= r1_byp_picked;
       end
     end
   end else begin : gen_no_byp_state
     assign r2_byp_q = '0;
 
     logic unused_byp;
-    assign unused_byp = ^{r1_byp_ranked, replay_byp_ranked};
+    assign unused_byp = ^r1_byp_picked;
   end
 
-  // R2 ASSIGNMENT
+  // ENTRY NEEDS OF R2
+  assign share_needs = r2_valid_q ? r2_q.needs + CountBits'(r2_byp_q.need) : '0;
 
-  // The muxes are AND-OR over the W real entries, so a non-power-of-two
-  // width has no out-of-range select.
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      alloc_preg[i] = '0;
-      for (int k = 0; k < W; k++) begin
-        if (r2_q.slot[i].rank == SlotBits'(k)) begin
-          alloc_preg[i] = alloc_preg[i]
-                        | (int_window_i[k] & {PregBits{r2_q.slot[i].alloc_int}})
-                        | (fp_window_i[k] & {PregBits{r2_q.slot[i].alloc_fp}});
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    value_alloc = '0;
-    for (int k = 0; k < W; k++) begin
-      value_alloc = value_alloc
-                  | (int_window_i[k] & {PregBits{r2_byp_q.pick_int[k]}})
-                  | (fp_window_i[k] & {PregBits{r2_byp_q.pick_fp[k]}});
-    end
-  end
-
-  // R2 OPERAND SELECT
-  // Links only name slots that take a register, a zero idiom or the
-  // bypass, because R1 follows every kept move to its root. A link to the
-  // bypassed load reads its value register, which is put in after the
-  // select so the shares sent to the buffer keep the short path.
-  logic [W-1:0][Operands-1:0][PregBits-1:0] operand_alloc;  // a link reads the slot's allocation
+  // EARLY SHARE REQUESTS
+  // The buffer groups and matches on the registers ranked in R1. A register
+  // from the list never matches an entry, and distinct slots take distinct
+  // ones, so the late re-rank cannot change a match.
+  logic [W-1:0] through;  // eliminated moves whose root is the bypassed load
+  logic [W-1:0] share_made;  // shares that the group offers
+  logic flight_fail;
+  logic [W-1:0] flight_declined;
+  logic [W-1:0] allocated;  // takes a register without a decline
+  logic [W-1:0] takes;  // ordinary µops in the final outcome
+  logic [W-1:0][PregBits-1:0] root_early;
   logic [W-1:0][Operands-1:0][PregBits-1:0] operand_preg;
 
+  // A bypass whose producer left flight is no offer, and neither is a move
+  // through it. Both are renamed as ordinary µops when the group completes.
+  assign flight_fail = Cfg.MemByp & r2_valid_q & r2_byp_q.elim & r2_byp_q.outside & ~r2_in_flight;
+  assign flight_declined = {W{flight_fail}} & (byp_here | through);
+
   always_comb begin
     for (int i = 0; i < W; i++) begin
-      for (int j = 0; j < Operands; j++) begin
-        operand_alloc[i][j] = '0;
-        for (int k = 0; k < W; k++) begin
-          if (r2_q.slot[i].operand[j].slot == SlotBits'(k)) begin
-            operand_alloc[i][j] = operand_alloc[i][j]
-                                | (alloc_preg[k] & {PregBits{r2_q.slot[i].operand[j].link}})
-                                | (last_preg_q[k] & {PregBits{r2_q.slot[i].operand[j].last}});
-          end
-        end
-        if (!r2_q.slot[i].operand[j].link && !r2_q.slot[i].operand[j].last) begin
-          operand_alloc[i][j] = r2_q.slot[i].operand[j].map_preg;
-        end
+      through[i] = Cfg.MovElim & r2_move_q.slot[i].elim & r2_move_q.slot[i].on_load & r2_byp_q.elim;
+    end
+  end
 
-        operand_preg[i][j] = operand_alloc[i][j];
-        if (r2_q.slot[i].operand[j].link && r2_byp_q.elim
-            && r2_q.slot[i].operand[j].slot == r2_byp_q.slot) begin
-          operand_preg[i][j] = value_preg;
-        end
+  always_comb begin
+    share_valid_o  = '0;
+    share_fp_o     = '0;
+    share_preg_o   = '0;
+    share_new_o    = '0;
+    share_bypass_o = '0;
+    share_made     = '0;
+    for (int i = 0; i < W; i++) begin
+      logic source_link;
+      source_link = r2_move_q.slot[i].source ? r2_q.slot[i].operand[1].link
+                                             : r2_q.slot[i].operand[0].link;
+      if (Cfg.MovElim) begin
+        share_made[i]   = r2_move_q.slot[i].share & ~(through[i] & byp_zero);
+        share_fp_o[i]   = r2_q.slot[i].rd_fp;
+        share_preg_o[i] = through[i] ? value_preg : root_early[i];
+        share_new_o[i]  = through[i] ? r2_byp_q.value.link : source_link;
       end
+      if (Cfg.MemByp && byp_here[i]) begin
+        share_made[i]     = r2_byp_q.share & ~byp_zero;
+        share_fp_o[i]     = r2_q.slot[i].rd_fp;
+        share_preg_o[i]   = value_preg;
+        share_new_o[i]    = r2_byp_q.value.link;
+        share_bypass_o[i] = 1'b1;
+      end
+      share_made[i] &= ~flight_declined[i];
+      share_valid_o[i] = r2_valid_q & share_made[i];
+    end
+  end
 
-      dest_preg[i] = alloc_preg[i];
-      if (r2_move_q.slot[i].elim) begin
-        dest_preg[i] = r2_move_q.slot[i].source ? operand_preg[i][1] : operand_preg[i][0];
-      end
-      if (byp_here[i]) begin
-        dest_preg[i] = value_preg;
-      end
+  // DECLINES
+  logic [W-1:0] declined_buffer;
+  logic [W-1:0] declined_counted;
+  logic [W-1:0] accepted;
+
+  assign declined_buffer  = Sharing ? share_decline_i & share_valid_o : '0;
+  assign declined         = declined_buffer | flight_declined;
+  assign accepted         = share_made & ~declined_buffer;
+  assign declined_counted = declined_buffer;
+  assign share_apply_o    = Sharing & r2_complete;
+
+  // R2 ASSIGNMENT
+  rmr_rename_r2 #(
+      .Cfg          (Cfg),
+      .stage_group_t(stage_group_t),
+      .stage_move_t (stage_move_t),
+      .stage_byp_t  (stage_byp_t),
+      .operand_sel_t(operand_sel_t)
+  ) u_r2 (
+      .group_i            (r2_q),
+      .move_i             (r2_move_q),
+      .byp_i              (r2_byp_q),
+      .int_window_i       (int_window_i),
+      .fp_window_i        (fp_window_i),
+      .last_preg_i        (last_preg_q),
+      .allocated_o        (allocated),
+      .root_early_o       (root_early),
+      .value_alloc_o      (value_alloc),
+      .byp_here_i         (byp_here),
+      .through_i          (through),
+      .declined_i         (declined),
+      .value_final_i      (value_final),
+      .takes_o            (takes),
+      .value_final_alloc_o(value_alloc_final),
+      .operand_preg_o     (operand_preg),
+      .dest_preg_o        (dest_preg),
+      .share_tag_o        (share_tag_o)
+  );
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      store_data[i] = operand_preg[i][1];
     end
   end
 
@@ -600,111 +609,56 @@ module rmr_rename_pipe
     end
   end
 
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      store_data[i] = operand_preg[i][1];
-    end
-  end
-
-
-  // SHARE REQUESTS
-  // A move that reads the bypassed load shares its value register, and
-  // none when that is p0.
-  logic [W-1:0] through;  // eliminated moves whose root is the bypassed load
-  logic [W-1:0] share_made;  // shares that the group makes if it completes
-
-  always_comb begin
-    share_valid_o = '0;
-    share_fp_o    = '0;
-    share_preg_o  = '0;
-    share_new_o   = '0;
-    share_offers  = '0;
-    through       = '0;
-    share_made    = '0;
-    for (int i = 0; i < W; i++) begin
-      logic source_link;
-      source_link = r2_move_q.slot[i].source ? r2_q.slot[i].operand[1].link
-                                             : r2_q.slot[i].operand[0].link;
-      if (Cfg.MovElim) begin
-        through[i] = r2_move_q.slot[i].elim & r2_move_q.slot[i].on_load & r2_byp_q.elim;
-        share_made[i] = r2_move_q.slot[i].share & ~(through[i] & byp_zero);
-        share_fp_o[i] = r2_q.slot[i].rd_fp;
-        share_preg_o[i] = through[i] ? value_preg
-                                     : r2_move_q.slot[i].source ? operand_alloc[i][1] : operand_alloc[i][0];
-        share_new_o[i] = through[i] ? r2_byp_q.value.link : source_link;
-      end
-      if (Cfg.MemByp && byp_here[i]) begin
-        share_made[i]   = r2_byp_q.share & ~byp_zero;
-        share_fp_o[i]   = r2_q.slot[i].rd_fp;
-        share_preg_o[i] = value_preg;
-        share_new_o[i]  = r2_byp_q.value.link;
-      end
-      share_valid_o[i] = r2_valid_q & share_made[i];
-      share_offers = share_offers + CountBits'(share_valid_o[i]);
-    end
-  end
-
-  // A bypass whose producer left flight is declined, and so is every move
-  // through it. Their replay then renames the load and the moves normally,
-  // so it offers no new share for the load's register.
-  logic         flight_fail;
-  logic [W-1:0] declined_buffer;
-  logic [W-1:0] declined_counted;
-
-  assign flight_fail = Cfg.MemByp & r2_valid_q & r2_byp_q.elim & r2_byp_q.outside & ~r2_in_flight;
-  assign declined_buffer = Sharing ? share_decline_i & share_valid_o : '0;
-  assign declined = declined_buffer | ({W{flight_fail}} & (byp_here | through));
-  assign decline_any = |declined;
-
-  // A flight decline counts only as a declined bypass, also where the buffer
-  // declined the same offer.
-  assign declined_counted = declined_buffer & ~({W{flight_fail}} & (byp_here | through));
-  assign share_apply_o = Sharing & r2_complete;
-
   // P0 results that R1 cannot see in the move state
-  assign r2_zero = {W{byp_zero}} & (byp_here | through);
+  assign r2_zero = {W{byp_zero & ~flight_fail}} & (byp_here | through);
 
   // HINTS
+  // Set only by a group that completes, whose outcome is final
   always_comb begin
     for (int i = 0; i < W; i++) begin
-      hint_set_valid_o[i] = declined_buffer[i] & share_limit_i[i] & r2_move_q.slot[i].root_map
-                          & r2_move_q.slot[i].elim;
+      hint_set_valid_o[i] = r2_complete & declined_buffer[i] & share_limit_i[i]
+                          & r2_move_q.slot[i].root_map & r2_move_q.slot[i].elim;
       hint_set_fp_o[i] = Cfg.MovElim & r2_q.slot[i].rd_fp;
       hint_set_arch_o[i] = r2_move_q.slot[i].root_arch;
     end
   end
 
-  // REPLAY
-  rmr_rename_replay #(
-      .Cfg          (Cfg),
-      .stage_group_t(stage_group_t),
-      .stage_move_t (stage_move_t),
-      .stage_byp_t  (stage_byp_t)
-  ) u_replay (
-      .group_i       (r2_q),
-      .move_i        (r2_move_q),
-      .byp_i         (r2_byp_q),
-      .declined_i    (declined),
-      .byp_here_i    (byp_here),
-      .replay_group_o(replay_group),
-      .replay_move_o (replay_move),
-      .replay_byp_o  (replay_byp)
-  );
-
   // MAP WRITES AND POPS
   always_comb begin
     for (int i = 0; i < W; i++) begin
-      map_write_valid_o[i] = r2_complete & r2_q.slot[i].rd_valid;
-      map_write_fp_o[i]    = r2_q.slot[i].rd_fp;
-      map_write_arch_o[i]  = r2_q.slot[i].rd;
-      map_write_preg_o[i]  = dest_preg[i];
+      map_write_valid_o[i]  = r2_complete & r2_q.slot[i].rd_valid;
+      map_write_fp_o[i]     = r2_q.slot[i].rd_fp;
+      map_write_arch_o[i]   = r2_q.slot[i].rd;
+      map_write_preg_o[i]   = dest_preg[i];
+      map_write_shared_o[i] = accepted[i];
     end
   end
 
-  // The counts are registered and the pop itself late, so the lists select on it last
+  // The base counts are registered and the declines add to them late
+  function automatic logic [CountBits-1:0] count_ones(logic [W-1:0] bits);
+    logic [CountBits-1:0] count;
+    count = '0;
+    for (int k = 0; k < W; k++) begin
+      count = count + CountBits'(bits[k]);
+    end
+    return count;
+  endfunction
+
+  logic [W-1:0] fp_slot;
+  logic [W-1:0] to_branch;  // slots up to the snapshot's branch
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      fp_slot[i]   = r2_q.slot[i].rd_fp;
+      to_branch[i] = SlotBits'(i) <= r2_q.snap_slot;
+    end
+  end
+
   assign pop_o           = r2_complete;
   assign int_pops_o      = r2_q.int_pops;
   assign fp_pops_o       = r2_q.fp_pops;
+  assign int_pop_extra_o = count_ones(declined & ~fp_slot);
+  assign fp_pop_extra_o  = count_ones(declined & fp_slot);
 
   // LOG ROW
   assign log_alloc_o     = r2_complete;
@@ -717,8 +671,8 @@ module rmr_rename_pipe
         log_alloc_entry_o[i].rd_valid = 1'b1;
         log_alloc_entry_o[i].rd_fp    = r2_q.slot[i].rd_fp;
         log_alloc_entry_o[i].rd       = r2_q.slot[i].rd;
-        log_alloc_entry_o[i].alloc    = r2_q.slot[i].alloc_int | r2_q.slot[i].alloc_fp;
-        log_alloc_entry_o[i].share    = share_made[i];
+        log_alloc_entry_o[i].alloc    = takes[i];
+        log_alloc_entry_o[i].share    = accepted[i];
         log_alloc_entry_o[i].new_preg = dest_preg[i];
         log_alloc_entry_o[i].old_preg = operand_preg[i][OldDest];
       end
@@ -754,25 +708,27 @@ module rmr_rename_pipe
   assign snap_capture_id_o   = snap_free_id;
   assign snap_capture_slot_o = r2_q.snap_slot;
 
-  // Pops up to the branch are counted here and not in R1, which keeps them
-  // off the R1 path through the move pre-decline.
+  // Pops up to the branch, declined shares included
+  assign int_snap_pops_o     = count_ones(takes & ~fp_slot & to_branch);
+  assign fp_snap_pops_o      = count_ones(takes & fp_slot & to_branch);
+
+  // FINAL OUTCOME
+  logic [W-1:0] elim_final;
+  logic [W-1:0] byp_final;
+
   always_comb begin
-    int_snap_pops_o = '0;
-    fp_snap_pops_o  = '0;
     for (int i = 0; i < W; i++) begin
-      if (SlotBits'(i) <= r2_q.snap_slot) begin
-        int_snap_pops_o = int_snap_pops_o + CountBits'(r2_q.slot[i].alloc_int);
-        fp_snap_pops_o  = fp_snap_pops_o + CountBits'(r2_q.slot[i].alloc_fp);
-      end
+      elim_final[i] = r2_move_q.slot[i].elim & ~declined[i];
     end
   end
+
+  assign byp_final = byp_here & ~declined;
 
   // DISPATCH REGISTER
   rmr_rename_dispatch #(
       .Cfg           (Cfg),
       .dispatch_rsp_t(dispatch_rsp_t),
-      .stage_group_t (stage_group_t),
-      .stage_move_t  (stage_move_t)
+      .stage_group_t (stage_group_t)
   ) u_dispatch (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -784,8 +740,8 @@ module rmr_rename_pipe
       .r2_complete_i   (r2_complete),
       .r2_row_i        (tail_row_i),
       .r2_group_i      (r2_q),
-      .r2_move_i       (r2_move_q),
-      .byp_here_i      (byp_here),
+      .move_elim_i     (elim_final),
+      .byp_load_i      (byp_final),
       .dest_preg_i     (dest_preg),
       .operand_preg_i  (operand_preg),
       .snap_capture_i  (snap_capture_o),
@@ -807,6 +763,8 @@ module rmr_rename_pipe
       .r2_group_i        (r2_q),
       .r2_move_i         (r2_move_q),
       .r2_byp_i          (r2_byp_q),
+      .move_elim_i       (elim_final),
+      .byp_made_i        (|byp_final),
       .declined_i        (declined_counted),
       .share_saturated_i (share_saturated_i),
       .trim_i            (trim_i),
@@ -847,8 +805,15 @@ module rmr_rename_pipe
 
   a_pops_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !pop_o || (int_pops_o <= int_window_count_i && fp_pops_o <= fp_window_count_i))
+    !pop_o || (int_pops_o + int_pop_extra_o <= int_window_count_i
+               && fp_pops_o + fp_pop_extra_o <= fp_window_count_i))
   else $error("pops beyond the free-list window");
+
+  a_takes_cover_pops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r2_valid_q |-> int_pops_o + int_pop_extra_o <= r2_q.int_takes
+                   && fp_pops_o + fp_pop_extra_o <= r2_q.fp_takes)
+  else $error("declines take more registers than the stall counted");
 
   a_capture_id_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -888,8 +853,13 @@ module rmr_rename_pipe
 
     a_no_p0_alloc :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r2_complete && r2_q.slot[i].alloc_int |-> alloc_preg[i] != '0)
+      r2_complete && takes[i] && !r2_q.slot[i].rd_fp |-> dest_preg[i] != '0)
     else $error("p0 allocated");
+
+    a_declined_writes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r2_valid_q && declined[i] |-> r2_q.slot[i].rd_valid && !allocated[i])
+    else $error("declined slot without a destination, or with a register already");
 
     for (genvar j = 0; j < Operands; j++) begin : gen_operand
       if (i == 0) begin : gen_first
@@ -946,7 +916,7 @@ module rmr_rename_pipe
 
       a_unshared_elim_p0 :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        r2_complete && r2_move_q.slot[i].elim && !r2_move_q.slot[i].share
+        r2_complete && elim_final[i] && !r2_move_q.slot[i].share
         |-> !r2_q.slot[i].rd_fp && dest_preg[i] == '0)
       else $error("eliminated move without a share and a root other than p0");
 
@@ -987,12 +957,20 @@ module rmr_rename_pipe
 
   // Sharing
   if (Sharing) begin : gen_share_checks
-    // A replay offers a subset of the first offer, so only the flight test
-    // of its bypass can decline it.
-    a_replay_not_declined :
+    // A kept move reads its root, which holds only with no decline on its
+    // chain. The buffer declines a suffix of the shares of one register.
+    for (genvar i = 0; i < W; i++) begin : gen_kept_source
+      a_kept_source_not_declined :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        r2_valid_q && r2_move_q.slot[i].elim && !declined[i]
+        |-> (r2_move_q.slot[i].chain[r2_move_q.slot[i].source] & declined) == '0)
+      else $error("kept move behind a declined move of its chain");
+    end
+
+    a_declined_load_takes_moves :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r2_valid_q && r2_replay_q |-> declined_buffer == '0 && (!decline_any || flight_fail))
-    else $error("replay declined other than by the flight test");
+      r2_valid_q && (byp_here & declined) != '0 |-> (through & ~declined) == '0)
+    else $error("move through a declined bypass kept");
 
     a_decline_offered :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (share_decline_i & ~share_valid_o) == '0)
@@ -1046,10 +1024,10 @@ module rmr_rename_pipe
 
     a_byp_value_same_group :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r2_complete && r2_byp_q.elim && !r2_byp_q.outside
+      r2_complete && byp_final != '0 && !r2_byp_q.outside
       |-> r2_byp_q.prod_slot < r2_byp_q.slot
           && r2_q.slot[r2_byp_q.prod_slot].mem == RmrLogMemStore
-          && value_preg == operand_preg[r2_byp_q.prod_slot][1])
+          && value_final == operand_preg[r2_byp_q.prod_slot][1])
     else $error("bypass value is not the data register of an older store of the group");
 
     // The dispatch register still holds the last group, so the value is
@@ -1066,20 +1044,21 @@ module rmr_rename_pipe
 
     a_byp_value_last_group :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r2_complete && r2_byp_q.elim && r2_byp_q.last_value
-      |-> value_preg == (last_store_q[r2_byp_q.prod_slot]
+      r2_complete && byp_final != '0 && r2_byp_q.last_value
+      |-> value_final == (last_store_q[r2_byp_q.prod_slot]
                          ? dispatch_rsp_o.slot[r2_byp_q.prod_slot].rs2.preg
                          : dispatch_rsp_o.slot[r2_byp_q.prod_slot].rd.preg))
     else $error("bypass value is not the value register of the producer in the last group");
 
     a_byp_in_flight :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      r2_complete && r2_byp_q.elim && r2_byp_q.outside |-> r2_in_flight)
+      r2_complete && byp_final != '0 && r2_byp_q.outside |-> r2_in_flight)
     else $error("bypass completed with a producer out of flight");
 
-    a_byp_flight_declines :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) flight_fail |-> decline_any && !r2_complete)
-    else $error("flight failure without a decline");
+    a_byp_flight_not_offered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flight_fail |-> (share_valid_o & (byp_here | through)) == '0)
+    else $error("bypass offered with a producer out of flight");
   end
 
   for (genvar p = 0; p < Ports; p++) begin : gen_port_checks

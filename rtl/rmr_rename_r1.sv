@@ -22,22 +22,25 @@ module rmr_rename_r1
     output logic [Ports-1:0][ArchBits-1:0] map_read_arch_o,
     input  logic [Ports-1:0][PregBits-1:0] map_read_preg_i,
     input  logic [Ports-1:0]               map_read_hint_i,
+    input  logic [Ports-1:0]               map_read_shared_i, // rs1 and rs2 ports only
 
-    input logic                              r2_valid_i,
-    input stage_group_t                      r2_group_i,
-    input stage_move_t                       r2_move_i,
-    input logic         [     CountBits-1:0] share_offers_i,        // shares R2 offers this cycle
-    input logic         [ShareCountBits-1:0] share_free_entries_i,
-    input logic         [             W-1:0] r2_zero_i,             // other p0 results of R2
+    input logic r2_valid_i,
+    input stage_group_t r2_group_i,
+    input stage_move_t r2_move_i,
+    input logic [CountBits-1:0] share_needs_i,  // entry needs of the group in R2
+    input logic [ShareCountBits-1:0] share_free_entries_i,
+    input logic [W-1:0] r2_zero_i,  // other p0 results of R2
 
     // Final rs2 pointers, for a store that a bypass names in the group
-    output logic [W-1:0]               value_link_o,
-    output logic [W-1:0]               value_last_o,
+    output logic [W-1:0] value_link_o,
+    output logic [W-1:0] value_last_o,
     output logic [W-1:0][SlotBits-1:0] value_slot_o,
     output logic [W-1:0][PregBits-1:0] value_map_preg_o,
-    output logic [W-1:0]               value_zero_o,
-    output logic                       bypass_fits_o,     // a share after the moves fits
-    input  logic [W-1:0]               bypass_i,          // the load taking a value register
+    output logic [W-1:0] value_zero_o,
+    output logic [W-1:0] value_shared_o,  // read from a mapping with the shared hint
+    output logic bypass_fits_o,  // a share after the moves fits
+    input logic [W-1:0] predicted_i,  // the load with a confident prediction
+    input logic [W-1:0] bypass_i,  // the load taking a value register
 
     output stage_group_t group_o,
     output stage_move_t  move_o
@@ -133,9 +136,10 @@ module rmr_rename_r1
   // The group in R2 completes in this cycle, and its p0 results are its
   // zero idioms, its unshared eliminated moves and a bypass of p0.
   logic [W-1:0][Operands-1:0] seen;  // written by the group in R2
-  logic [W-1:0]               zero_idioms;
-  logic [W-1:0]               r2_zero;  // slots of R2 whose result is p0
+  logic [W-1:0] zero_idioms;
+  logic [W-1:0] r2_zero;  // slots of R2 whose result is p0
   logic [W-1:0][Operands-1:0] direct_zero;  // direct pointer reads p0
+  logic [W-1:0][Operands-1:0] direct_shared;  // direct pointer reads a mapping with the shared hint
 
   always_comb begin
     for (int i = 0; i < W; i++) begin
@@ -155,6 +159,8 @@ module rmr_rename_r1
           direct_zero[i][j] = map_read_preg_i[Operands*i+j] == '0;
         end
         direct_zero[i][j] &= ~operand_fp[i][j];
+        direct_shared[i][j] = (j < 2) & ~operand_link[i][j] & ~seen[i][j]
+                            & map_read_shared_i[Operands*i+j];
       end
     end
   end
@@ -163,10 +169,10 @@ module rmr_rename_r1
   // Q + k > F, with k counted from one
   logic [SumBits-1:0] room;
   logic [W:0] room_is;  // one-hot free entries left, 0 if none
-  logic [W:0] moves_counted;  // thermometer of the moves counted for entries
+  logic [W:0] moves_counted;  // thermometer of the entry needs of the moves
 
   always_comb begin
-    room = SumBits'(share_free_entries_i) - SumBits'(share_offers_i);
+    room = SumBits'(share_free_entries_i) - SumBits'(share_needs_i);
     for (int n = 0; n <= W; n++) begin
       room_is[n] = $signed(room) <= $signed(SumBits'(0)) ? n == 0 : room == SumBits'(n);
     end
@@ -180,8 +186,10 @@ module rmr_rename_r1
   logic [W-1:0][Operands-1:0]               final_last;
   logic [W-1:0][Operands-1:0][SlotBits-1:0] final_slot;
   logic [W-1:0][Operands-1:0][PregBits-1:0] final_map_preg;
+  logic [W-1:0][Operands-1:0]               final_shared;
   logic [W-1:0]                             eliminated;
-  logic [W-1:0]                             covered;  // kept moves within the free entries
+  logic [W-1:0]                             elim_zero;  // eliminated onto p0, no register
+  logic [W-1:0]                             needs;
   logic [W-1:0][Operands-1:0]               final_zero;
 
   if (Cfg.MovElim) begin : gen_chain
@@ -199,12 +207,21 @@ module rmr_rename_r1
     logic [W-1:0][Operands-1:0][PregBits-1:0] root_map_preg;
     logic [W-1:0][Operands-1:0][ArchBits-1:0] root_arch;
     logic [W-1:0][Operands-1:0] root_zero;
+    logic [W-1:0][Operands-1:0] root_shared;
     logic [W-1:0] source_zero;  // direct source reads p0
     logic [W-1:0] move_zero;  // root of the move is p0
     logic [W-1:0] hinted;
-    logic [W-1:0] counted;  // moves that count for entries
-    logic [W:0][W:0] at_least;  // thermometer of counted moves below
-    logic [W-1:0] over;  // counted past the free entries
+    logic [W-1:0] key_link;  // root that the move shares
+    logic [W-1:0] key_last;
+    logic [W-1:0] key_map;
+    logic [W-1:0][SlotBits-1:0] key_slot;
+    logic [W-1:0][ArchBits-1:0] key_arch;
+    logic [W-1:0] key_shared;
+    logic [W-1:0] on_load;  // root is the predicted load
+    logic [W-1:0] counted;  // moves that may be cut for entries
+    logic [W-1:0][W-1:0] same_root;  // [i][m], for an older counted move m
+    logic [W:0][W:0] at_least;  // thermometer of needs below
+    logic [W-1:0] over;  // need past the free entries
     logic [W-1:0] full;
 
     // Full chains
@@ -263,6 +280,7 @@ module rmr_rename_r1
             root_map_preg[i][j] = operand_map_preg[i][j];
             root_arch[i][j]     = operand_valid[i][j] ? operand_arch[i][j] : '0;
             root_zero[i][j]     = direct_zero[i][j];
+            root_shared[i][j]   = direct_shared[i][j];
           end else begin
             root_link[i][j]     = 1'b0;
             root_last[i][j]     = 1'b0;
@@ -270,6 +288,7 @@ module rmr_rename_r1
             root_map_preg[i][j] = '0;
             root_arch[i][j]     = '0;
             root_zero[i][j]     = 1'b0;
+            root_shared[i][j]   = 1'b0;
             for (int m = 0; m < W; m++) begin
               for (int s = 0; s < 2; s++) begin
                 if (deepest[i][j][m] && source[m][s]) begin
@@ -279,6 +298,7 @@ module rmr_rename_r1
                   root_map_preg[i][j] |= map_read_preg_i[Operands*m+s];
                   root_arch[i][j] |= operand_arch[m][s];
                   root_zero[i][j] |= direct_zero[m][s];
+                  root_shared[i][j] |= direct_shared[m][s];
                 end
               end
             end
@@ -306,9 +326,7 @@ module rmr_rename_r1
 
     // Pre-decline
     // A hint counts only for a move that reads its source from the map
-    // itself, and a mapping to p0 never carries one. A move with a p0 root
-    // is counted for the entries but never pre-declined, which keeps the
-    // late root out of the count.
+    // itself, and a mapping to p0 never carries one.
     always_comb begin
       for (int i = 0; i < W; i++) begin
         hinted[i] = 1'b0;
@@ -317,34 +335,86 @@ module rmr_rename_r1
             hinted[i] = candidate[i] & ~operand_link[i][s] & ~seen[i][s] & map_read_hint_i[Operands*i+s];
           end
         end
-        counted[i] = candidate[i] & ~hinted[i];
+      end
+    end
+
+    // Roots for entries
+    // Moves behind a hinted move share its new register, so their root is
+    // that slot. A move whose root is the predicted load needs no entry.
+    always_comb begin
+      for (int i = 0; i < W; i++) begin
+        key_link[i]   = 1'b0;
+        key_last[i]   = 1'b0;
+        key_slot[i]   = '0;
+        key_arch[i]   = '0;
+        key_shared[i] = 1'b0;
+        for (int s = 0; s < 2; s++) begin
+          if (source[i][s]) begin
+            if ((deepest[i][s] & hinted) != '0) begin
+              key_link[i] = 1'b1;
+              key_slot[i] = encode(deepest[i][s]);
+            end else begin
+              key_link[i]   = root_link[i][s];
+              key_last[i]   = root_last[i][s];
+              key_slot[i]   = root_slot[i][s];
+              key_arch[i]   = root_arch[i][s];
+              key_shared[i] = root_shared[i][s];
+            end
+          end
+        end
+        key_map[i] = ~key_link[i] & ~key_last[i];
+        key_shared[i] &= key_map[i];
+
+        on_load[i] = 1'b0;
+        for (int m = 0; m < W; m++) begin
+          on_load[i] |= key_link[i] & predicted_i[m] & (key_slot[i] == SlotBits'(m));
+        end
+        counted[i] = candidate[i] & ~hinted[i] & ~move_zero[i] & ~on_load[i];
       end
 
+      same_root = '0;
+      for (int i = 0; i < W; i++) begin
+        for (int m = 0; m < i; m++) begin
+          same_root[i][m] = counted[m] & (dec_i[m].rd_fp == dec_i[i].rd_fp)
+                          & ((key_link[i] & key_link[m] & (key_slot[i] == key_slot[m]))
+                           | (key_last[i] & key_last[m] & (key_slot[i] == key_slot[m]))
+                           | (key_map[i] & key_map[m] & (key_arch[i] == key_arch[m])));
+        end
+        needs[i] = counted[i] & (same_root[i] == '0) & ~key_shared[i];
+      end
+    end
+
+    // Needs numbered in slot order, and whole roots cut past the free entries
+    always_comb begin
       for (int i = 0; i <= W; i++) begin
         at_least[i] = '0;
         at_least[i][0] = 1'b1;
         for (int k = 0; k < i; k++) begin
           for (int n = W; n > 0; n--) begin
-            at_least[i][n] = at_least[i][n] | (at_least[i][n-1] & counted[k]);
+            at_least[i][n] = at_least[i][n] | (at_least[i][n-1] & needs[k]);
           end
         end
       end
 
       moves_counted = at_least[W];
       for (int i = 0; i < W; i++) begin
-        over[i] = counted[i] & ((at_least[i] & room_is) != '0);
+        over[i] = needs[i] & ((at_least[i] & room_is) != '0);
       end
-      full       = over & ~move_zero;
-      covered    = counted & ~over;
+      for (int i = 0; i < W; i++) begin
+        full[i] = over[i];
+        for (int m = 0; m < i; m++) begin
+          full[i] |= same_root[i][m] & over[m];
+        end
+        full[i] &= counted[i];
+      end
       eliminated = candidate & ~hinted & ~full;
+      elim_zero  = eliminated & move_zero;
     end
 
     // Final pointers
     // A chain stops at a pre-declined move, whose new register is read.
-    // Pre-decline for entries takes a suffix of the moves and the hint only
-    // the deepest, so the first hop and the deepest move are the only cuts.
-    // Every move of a chain shares its root, so the root of the operand
-    // stands for the first hop's.
+    // Pre-decline for entries cuts whole roots and the hint only the
+    // deepest move, so the first hop and the deepest move are the only cuts.
     always_comb begin
       move_o = '0;
       for (int i = 0; i < W; i++) begin
@@ -352,11 +422,12 @@ module rmr_rename_r1
           logic cut_first;
           logic cut_deep;
 
-          cut_first            = ((hop[i][j] & over) != '0) & ~root_zero[i][j];
+          cut_first            = (hop[i][j] & full) != '0;
           cut_deep             = (deepest[i][j] & hinted) != '0;
 
           final_map_preg[i][j] = root_map_preg[i][j];
           final_zero[i][j]     = root_zero[i][j] & ~cut_first & ~cut_deep;
+          final_shared[i][j]   = root_shared[i][j] & ~cut_first & ~cut_deep;
           if (cut_first) begin
             final_link[i][j] = 1'b1;
             final_last[i][j] = 1'b0;
@@ -402,17 +473,19 @@ module rmr_rename_r1
           final_slot[i][j]     = direct_slot[i][j];
           final_map_preg[i][j] = operand_map_preg[i][j];
           final_zero[i][j]     = direct_zero[i][j];
+          final_shared[i][j]   = direct_shared[i][j];
         end
       end
       eliminated       = '0;
-      covered          = '0;
+      elim_zero        = '0;
+      needs            = '0;
       move_o           = '0;
       moves_counted    = '0;
       moves_counted[0] = 1'b1;
     end
 
     logic unused_inputs;
-    assign unused_inputs = ^{map_read_hint_i, r2_move_i};
+    assign unused_inputs = ^{map_read_hint_i, r2_move_i, predicted_i};
   end
 
   // BYPASS VALUE POINTERS
@@ -423,6 +496,7 @@ module rmr_rename_r1
       value_slot_o[i]     = final_slot[i][1];
       value_map_preg_o[i] = final_map_preg[i][1];
       value_zero_o[i]     = final_zero[i][1];
+      value_shared_o[i]   = ~final_link[i][1] & ~final_last[i][1] & final_shared[i][1];
     end
   end
 
@@ -449,16 +523,17 @@ module rmr_rename_r1
   logic [  W:0]                int_bypass_below;  // the bypassed load is below and integer
   logic [  W:0]                fp_bypass_below;
   logic [W-1:0]                snap_branch;
+  logic [W-1:0]                fp_dest;
   logic [W-1:0]                snap_first;
 
   always_comb begin
     for (int i = 0; i < W; i++) begin
       alloc_int_all[i] = writes[i] & ~dec_i[i].rd_fp & ~dec_i[i].zero_idiom & ~eliminated[i];
-      // An FP move never has p0 for its root, so its pops skip that test.
-      alloc_fp_all[i] = dec_i[i].rd_fp & ~covered[i];
+      alloc_fp_all[i] = writes[i] & dec_i[i].rd_fp & ~eliminated[i];
       alloc_int[i] = alloc_int_all[i] & ~bypass_i[i];
       alloc_fp[i] = alloc_fp_all[i] & ~bypass_i[i];
       snap_branch[i] = dec_i[i].valid & dec_i[i].branch & group_i.slot[i].low_conf;
+      fp_dest[i] = dec_i[i].rd_fp;
     end
 
     for (int i = 0; i <= W; i++) begin
@@ -494,6 +569,7 @@ module rmr_rename_r1
 
   logic unused_fields;
   assign unused_fields = ^{group_i.history, r2_group_i.length, r2_group_i.int_pops, r2_group_i.fp_pops,
+                           r2_group_i.int_takes, r2_group_i.fp_takes, r2_group_i.needs,
                            r2_group_i.snap_want, r2_group_i.snap_slot};
 
   always_comb begin
@@ -508,8 +584,9 @@ module rmr_rename_r1
       group_o.slot[i].alloc_fp = alloc_fp[i];
       // The prediction comes last, so the counts are made with the load
       // allocating, and the bypass selects the count less one behind it.
-      group_o.slot[i].rank = SlotBits'(alloc_fp_all[i] ? fp_bypass_below[i] ? fp_before[i] - 1'b1 : fp_before[i]
-                                                      : int_bypass_below[i] ? int_before[i] - 1'b1 : int_before[i]);
+      // A share ranks like an allocation, for the case it is declined.
+      group_o.slot[i].rank = SlotBits'(dec_i[i].rd_fp ? fp_bypass_below[i] ? fp_before[i] - 1'b1 : fp_before[i]
+                                                     : int_bypass_below[i] ? int_before[i] - 1'b1 : int_before[i]);
       group_o.slot[i].src_valid = dec_i[i].src_valid;
       group_o.slot[i].src_fp = dec_i[i].src_fp;
       group_o.slot[i].zero_idiom = writes[i] & dec_i[i].zero_idiom;
@@ -534,8 +611,14 @@ module rmr_rename_r1
         group_o.snap_slot = SlotBits'(i);
       end
     end
-    group_o.int_pops = int_bypass_below[W] ? int_before[W] - 1'b1 : int_before[W];
-    group_o.fp_pops  = fp_bypass_below[W] ? fp_before[W] - 1'b1 : fp_before[W];
+    group_o.int_pops  = int_bypass_below[W] ? int_before[W] - 1'b1 : int_before[W];
+    group_o.fp_pops   = fp_bypass_below[W] ? fp_before[W] - 1'b1 : fp_before[W];
+    group_o.needs     = count_ones(needs);
+
+    // Registers the group may take: its allocations, every share that is
+    // not eliminated onto p0, and the bypassed load with the moves through it
+    group_o.int_takes = count_ones(writes & ~zero_idioms & ~fp_dest & ~elim_zero);
+    group_o.fp_takes  = count_ones(writes & fp_dest);
   end
 
 endmodule
