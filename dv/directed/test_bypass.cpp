@@ -369,10 +369,10 @@ void bypass_exception_buffer_full(Bench& b) {
   b.drain();
 }
 
-// A load group whose moves saturate a register is declined and replayed,
-// and its bypass is offered again in the replay. The commit delay is swept
-// so that the commit of the producer's row falls in the cycle of the
-// decline or of the replay for some groups (DR-2).
+// A load group whose moves saturate a register has a move declined, and
+// completes with its bypass in the same cycle. The commit delay is swept so
+// that the commit of the producer's row falls in the cycle before the
+// decline or in it for some groups (DR-2).
 void bypass_replay_commit_in_flight(Bench& b) {
   const Group store = at(0xe00, {op(addi(7, 7, 1)), access(sd(5, kBaseReg, 0), 0), op(addi(11, 7, 0)),
                                  op(addi(12, 7, 0)), op(addi(13, 7, 0)), op(addi(14, 7, 0))});
@@ -386,25 +386,25 @@ void bypass_replay_commit_in_flight(Bench& b) {
     bypassed += bypassed_any(b, loop, 1, 4);
     b.run(delay + 4);
 
-    // Groups that completed in the cycle after a decline, with a commit of
-    // the store's row accepted in the decline or the replay cycle
+    // Groups with a decline in the cycle they completed, with a commit of
+    // the store's row accepted in that cycle or the one before
     for (const auto& ids : loop.ids) {
       const DispatchRecord* producer = b.dispatched(ids[0]);
       const DispatchRecord* consumer = b.dispatched(ids[1]);
       if (!producer || !consumer) continue;
-      const uint64_t replay = consumer->cycle - 1;
+      const uint64_t done = consumer->cycle - 1;
       const bool declined = b.count_events([&](const Cycle& c) {
-        return c.cycle + 1 == replay && (c.events.decline_saturated > 0 || c.events.decline_full > 0);
+        return c.cycle == done && (c.events.decline_saturated > 0 || c.events.decline_full > 0);
       }) > 0;
       bool commit_near = false;
       for (const auto& [cycle, row] : b.commit_log()) {
-        commit_near |= row == producer->out.row && cycle > producer->cycle && cycle + 1 >= replay && cycle <= replay;
+        commit_near |= row == producer->out.row && cycle > producer->cycle && cycle + 1 >= done && cycle <= done;
       }
       met += declined && commit_near;
     }
   }
-  b.check(met > 0, "no replayed load group met the commit of its producer's row in its decline or replay cycle");
-  expect_at_least(b, bypassed, 6, "loads of replayed groups");
+  b.check(met > 0, "no declined load group met the commit of its producer's row in its completing cycle or the one before");
+  expect_at_least(b, bypassed, 6, "loads of groups with a declined move");
   b.drain();
 }
 

@@ -434,13 +434,13 @@ void share_decline_replay(Bench& b) {
   b.check(b.count_events([&](const Cycle& c) { return c.events.stall_dispatch && c.cycle > release - 4; }) > 0,
           "stall_dispatch was not raised with the dispatch register full");
 
-  // Dispatch frees the register, and the replay of the declined share needs
-  // one register more than the list holds
+  // Dispatch frees the register, and the group needs a register for its add
+  // and a spare for its offered share, one more than the list holds
   b.dispatch_ready = true;
   b.run(8);
   if (b.failed()) return;
   b.check(b.dispatched(held) && b.dispatched(held)->cycle == release, "the held group was not dispatched");
-  b.check(b.dispatched(declined) == nullptr, "the replay completed without a register for its declined move");
+  b.check(b.dispatched(declined) == nullptr, "the group completed without a spare for its offered share");
   std::ostringstream seen;
   b.count_events([&](const Cycle& c) {
     if (c.events.decline_saturated || c.events.decline_full || c.events.predecline_saturated ||
@@ -450,25 +450,24 @@ void share_decline_replay(Bench& b) {
     }
     return false;
   });
-  // The decline is taken at the group's first offer in R2, while it still waits
-  const unsigned decline_cycles =
-      b.count_events([&](const Cycle& c) { return c.events.decline_saturated == 1 && c.cycle < release; });
-  b.check(decline_cycles == 1, "the share was not declined for saturation once before cycle " +
-                                   std::to_string(release) + ", while the dispatch register was full; seen" +
-                                   seen.str());
+  // Offers made while the group waits have no effect
+  b.check(b.count_events([&](const Cycle& c) { return c.events.decline_saturated > 0; }) == 0,
+          "a share was declined while its group waited in R2; seen" + seen.str());
   b.check(b.count_events([&](const Cycle& c) { return c.events.stall_int_regs && c.cycle > release + 1; }) > 0,
-          "stall_int_regs was not raised for the replay");
+          "stall_int_regs was not raised for the spare of the offered share");
 
   // Commits release registers and the replay goes through
   b.auto_commit = true;
   const DispatchRecord d = wait_dispatch(b, b.send({{add(12, 1, 1)}}));
   settle(b);
   const DispatchRecord* replay = b.dispatched(declined);
-  b.check(replay != nullptr, "the replay was never dispatched");
+  b.check(replay != nullptr, "the declined group was never dispatched");
   if (!replay) return;
   expect_rd(b, *replay, 0, false, cfg.int_phys - 1);
   b.check(replay->out.slot[1].rs1.preg == cfg.int_phys - 1, "the consumer does not read the declined move's register");
-  b.check(sum_all(b, &Events::decline_saturated) == 1, "more than one decline");
+  b.check(sum_all(b, &Events::decline_saturated) == 1, "not exactly one decline");
+  b.check(b.count_events([&](const Cycle& c) { return c.events.decline_saturated == 1 && c.cycle == replay->cycle - 1; }) == 1,
+          "the decline was not counted in the cycle the group completed");
   b.check(d.out.slot[0].rd.preg != cfg.int_phys - 1, "the last register was handed out twice");
   b.check(filled[2].out.slot[0].move_elim, "the seventh move was not eliminated");
 }

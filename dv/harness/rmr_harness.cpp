@@ -269,6 +269,7 @@ void Harness::step() {
     return;
   }
   if (!cycle.in_reset) stats_.cycle(cycle, options_.mode == Options::Mode::Throughput);
+  if (!cycle.in_reset) stats_.move_causes(cycle, options_.share_entries, tlm_.ideal_shared());
   update(cycle);
 
   // END OF THE PATH

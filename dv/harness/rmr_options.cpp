@@ -32,6 +32,7 @@ bool build_config(const std::string& name, Config* config, unsigned* payload_bit
     c.fp_phys = 12;
     c.rob_rows = 4;
     c.snapshots = 2;
+    c.share_entries = 4;
     c.movelim = true;
     *payload_bits = 2;
     *share_entries = 4;

@@ -89,6 +89,41 @@ void Stats::cycle(const Cycle& cycle, bool throughput) {
   if (throughput) renamed_.push_back(static_cast<uint8_t>(e.renamed));
 }
 
+// The events at the port in cycle n count cycle n - 1, whose status was
+// seen one call earlier.
+void Stats::move_causes(const Cycle& cycle, unsigned share_entries, unsigned ideal_shared) {
+  const Events& e = cycle.events;
+  MoveCauses& m = causes_;
+  m.not_eliminated += e.move_eligible - std::min(e.move_eligible, e.move_eliminated);
+  m.limit += e.predecline_saturated + e.decline_saturated;
+  if (m.share_used >= share_entries) {
+    m.full += e.predecline_full + e.decline_full;
+  } else {
+    m.predecline_free += e.predecline_full;
+    m.decline_free += e.decline_full;
+  }
+  m.share_used = cycle.status.share_used;
+  m.ideal_peak = std::max<uint64_t>(m.ideal_peak, ideal_shared);
+  m.ideal_sum += ideal_shared;
+  m.ideal_samples++;
+}
+
+// Declines of bypasses count in the same events, so "other" can go below
+// zero in a build with bypass.
+void Stats::print_move_causes(std::ostream& out) const {
+  const MoveCauses& m = causes_;
+  const int64_t named = static_cast<int64_t>(m.limit + m.full + m.predecline_free);
+  out << "FIGURE move_cause_not_eliminated " << m.not_eliminated << "\n";
+  out << "FIGURE move_cause_limit " << m.limit << "\n";
+  out << "FIGURE move_cause_full " << m.full << "\n";
+  out << "FIGURE move_cause_predecline_free " << m.predecline_free << "\n";
+  out << "FIGURE move_cause_other " << static_cast<int64_t>(m.not_eliminated) - named << "\n";
+  out << "count move_cause_decline_free " << m.decline_free << "\n";
+  out << "FIGURE ideal_shared_peak " << m.ideal_peak << "\n";
+  out << "FIGURE ideal_shared_mean " << std::fixed << std::setprecision(2)
+      << (m.ideal_samples ? static_cast<double>(m.ideal_sum) / static_cast<double>(m.ideal_samples) : 0.0) << "\n";
+}
+
 void Stats::recovery_accepted(uint64_t cycle, const Recovery& recovery, bool while_recovering) {
   if (pending_.active) count("recovery_samples_superseded");
   pending_ = Measurement{};
@@ -166,6 +201,7 @@ void Stats::print(std::ostream& out, const Options& options) const {
     out << "FIGURE recovery_walked_mean " << std::fixed << std::setprecision(2) << mean(walked_) << "\n";
     out << "count recovery_walked_samples " << walked_.size() << "\n";
   }
+  if (options.config.movelim) print_move_causes(out);
   if (options.config.membyp) {
     for (const char* name : kBypassFigures) out << "FIGURE " << name << " " << value(name) << "\n";
   }

@@ -23,6 +23,10 @@ class Stats {
   }
 
   void cycle(const Cycle& cycle, bool throughput);
+  // Eligible moves left as ordinary µops, by cause, from the events and the
+  // status of the cycle they count; and the registers a buffer with no limit
+  // would hold shared, from the reference model.
+  void move_causes(const Cycle& cycle, unsigned share_entries, unsigned ideal_shared);
   void recovery_accepted(uint64_t cycle, const Recovery& recovery, bool while_recovering);
   void decode_fire(uint64_t cycle);
   void cancel_recovery();
@@ -56,6 +60,20 @@ class Stats {
   bool throughput_window(uint64_t* renamed, uint64_t* cycles) const;
   bool move_share(double* percent) const;
   std::vector<Target> targets(const Options& options) const;
+  void print_move_causes(std::ostream& out) const;
+
+  struct MoveCauses {
+    uint64_t not_eliminated = 0;
+    uint64_t limit = 0;            // counter at its limit, declined or pre-declined
+    uint64_t full = 0;             // no entry free, with every entry in use
+    uint64_t predecline_free = 0;  // pre-declined for entries while one was free
+    uint64_t decline_free = 0;     // declined for entries while one was free
+    unsigned share_used = 0;       // status of the cycle the events count
+    uint64_t ideal_peak = 0;
+    uint64_t ideal_sum = 0;
+    uint64_t ideal_samples = 0;
+  };
+  MoveCauses causes_;
 
   std::map<std::string, uint64_t> counts_;
   Measurement pending_;

@@ -4,6 +4,7 @@
 #include <deque>
 #include <functional>
 #include <limits>
+#include <map>
 #include <sstream>
 #include <vector>
 
@@ -19,6 +20,9 @@ constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
 // a commit accepted in cycle T - 4 or earlier.
 constexpr uint64_t kReleaseToAlloc = 4;
 constexpr uint64_t kCommitToRelease = 2;
+
+// Marks an FP register number in a list that holds both classes
+constexpr unsigned kFpTag = 1u << 16;
 
 struct FreeList {
   std::vector<unsigned> preg;
@@ -62,6 +66,8 @@ struct Uop {
   unsigned snap_id = 0;
   bool resolved = false;
   bool squashed = false;
+  uint64_t ideal_old = 0;  // mappings of the model that shares every eligible move
+  uint64_t ideal_new = 0;
 };
 
 enum class RowState { Free, Live, Squashed };
@@ -99,6 +105,7 @@ struct Entry {
   int referenced = 0;
   int committed = 0;
   int retired = 0;
+  bool bypass = false;       // a bypass share was applied since allocation
   uint64_t zombie_from = 0;  // first cycle it may be released
 };
 
@@ -183,6 +190,10 @@ struct GroupCounts {
   bool eligible_load = false;
   bool bypassed = false;
   bool no_bypass = false;
+  unsigned through_load = 0;     // moves not eliminated whose source passes through the group's eligible load
+  unsigned new_entries = 0;      // entries the group's shares took
+  unsigned declined_roots = 0;   // moves not eliminated whose source register holds an entry
+  int declined_root_top = -1;    // the highest referenced count among those entries
 };
 
 bool any_event(const Events& e) {
@@ -231,7 +242,13 @@ class TlmState {
                              unsigned rows_in_flight) const;
   void check_bypass_events(const Cycle& c, const Events& e, bool renamed_now, bool recovery,
                            const GroupCounts& counts);
-  void share_entry(uint64_t t, bool fp, unsigned preg);
+  bool share_entry(uint64_t t, bool fp, unsigned preg, bool bypass);
+  void check_r2(const Cycle& c, const Events& e, bool renamed_now, bool register_free);
+  void register_needs(const PendingGroup& group, unsigned need[2], unsigned slack[2], unsigned moves[2]) const;
+  unsigned registers_available(bool fp, uint64_t t) const;
+  void check_declines(uint64_t t, const Events& e, const GroupCounts& counts, unsigned free_entries);
+  void ideal_share(uint64_t id);
+  void ideal_unshare(uint64_t id);
   void undo_shares(uint64_t t, const std::function<bool(const ShareUndo&)>& due);
   void settle_undone(uint64_t t);
   std::vector<int> undone_;  // entries a restore or walk step lowered this cycle
@@ -278,7 +295,7 @@ class TlmState {
   std::vector<Entry> entries_at_start_;  // as at the start of the cycle, which the trim and free tests read
   uint64_t memory_committed_ = 0;  // ld, fld and stores committed, the bound of train_dropped
   uint64_t train_dropped_ = 0;
-  uint64_t declined_group_ = kNever;  // decode cycle of the group last declined
+  uint64_t last_complete_ = kNever;  // cycle the last group completed renaming
   std::vector<Row> rows_;
   std::vector<Snapshot> snaps_;
   std::vector<unsigned> snap_frees_;  // free from the next cycle
@@ -296,7 +313,15 @@ class TlmState {
   uint64_t last_commit_ = kNever;
   uint64_t last_commit_before_ = kNever;
 
+  // A renamer with no limit on entries or counters, which shares every
+  // eligible move. Mappings are numbered, and 0 is integer p0.
+  std::array<std::vector<uint64_t>, 2> ideal_map_;
+  std::map<uint64_t, unsigned> ideal_refs_;  // live mappings of each number
+  unsigned ideal_shared_ = 0;                // numbers with two or more
+  uint64_t next_ideal_ = 1;
+
  public:
+  unsigned ideal_shared() const { return ideal_shared_; }
   bool any_mismatch_target = false;
   unsigned zombies(bool fp) const { return zombies_pending(fp); }
 };
@@ -327,7 +352,17 @@ void TlmState::clear_state() {
   entries_at_start_ = entries_;
   memory_committed_ = 0;
   train_dropped_ = 0;
-  declined_group_ = kNever;
+  last_complete_ = kNever;
+  ideal_refs_.clear();
+  ideal_shared_ = 0;
+  next_ideal_ = 1;
+  for (int fp = 0; fp < 2; fp++) {
+    ideal_map_[fp].assign(fp ? cfg_.fp_arch : cfg_.int_arch, 0);
+    for (uint64_t& id : ideal_map_[fp]) {
+      if (fp) id = next_ideal_++;
+      if (id) ideal_refs_[id] = 1;
+    }
+  }
   rows_.assign(cfg_.rob_rows, Row{});
   snaps_.assign(cfg_.snapshots, Snapshot{});
   snap_frees_.clear();
@@ -431,8 +466,15 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
     fail(t, "a group completed renaming while the dispatch register was full");
     return;
   }
+  if (!next.in_reset) check_r2(c, e, renamed_now, register_free);
+  if (failed) return;
+  unsigned free_entries = 0;
+  for (const Entry& entry : entries_at_start_) free_entries += !entry.valid;
   GroupCounts counts;
-  if (renamed_now) rename(c, recovery ? nullptr : &next.dispatch, e.move_eliminated, e.byp_made, counts);
+  if (renamed_now) {
+    rename(c, recovery ? nullptr : &next.dispatch, e.move_eliminated, e.byp_made, counts);
+    last_complete_ = t;
+  }
   if (failed) return;
   if (!next.in_reset) {
     if (e.renamed != counts.renamed || e.zero_idiom != counts.zero_idioms || e.move_eligible != counts.moves ||
@@ -450,23 +492,20 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
   check_bypass_events(c, e, renamed_now, recovery, counts);
 
   // DECLINES
-  // Every eligible move that is not eliminated was declined before or at the
-  // buffer, and each decline is counted once, no later than the cycle its
-  // group completes. A declined group completes in a later cycle.
+  // A decline costs no cycle: the buffer's outcome in the cycle a group
+  // completes is final, and its declines are counted in that cycle. Every
+  // eligible move that is not eliminated was declined before or at the
+  // buffer, except a move through a bypassed load whose producer left flight,
+  // which is never offered.
   if ((cfg_.movelim || cfg_.membyp) && !next.in_reset) {
-    if ((e.decline_saturated || e.decline_full) && renamed_now) {
-      fail(t, "a group completed renaming in a cycle in which a share was declined");
-    } else if (e.decline_saturated || e.decline_full) {
-      if (pending_.empty()) {
-        fail(t, "a share was declined with no group waiting to be renamed");
-      } else if (pending_.front().accepted == declined_group_) {
-        fail(t, "a replay was declined again");
-      } else {
-        declined_group_ = pending_.front().accepted;
-      }
+    if ((e.decline_saturated || e.decline_full) && !renamed_now) {
+      fail(t, "a share was declined in a cycle in which no group completed renaming");
     }
+    if (renamed_now) check_declines(t, e, counts, free_entries);
     declines_open_ += e.predecline_saturated + e.predecline_full + e.decline_saturated + e.decline_full;
-    if (cfg_.movelim) declines_open_ -= counts.moves - counts.eliminated;
+    if (cfg_.movelim) {
+      declines_open_ -= counts.moves - counts.eliminated - (e.byp_declined ? counts.through_load : 0);
+    }
     bypass_declines_open_ += renamed_now && e.byp_declined;
     if (declines_open_ < 0) {
       std::ostringstream text;
@@ -536,6 +575,146 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
   if (cfg_.movelim || cfg_.membyp) trim_entries(t, recovering_now, next.in_reset, e);
   for (unsigned id : snap_frees_) snaps_[id].busy = false;
   snap_frees_.clear();
+}
+
+// R2 holds the oldest group not yet renamed from two cycles after its
+// acceptance and from the cycle after its predecessor completed. A group in
+// R2 that does not complete must raise a stall cause that holds, because a
+// decline is no cause and never costs a cycle. A group completes only when
+// each list covers its registers and a spare for each share it offers. That
+// every cause that holds is raised is left to the harness.
+void TlmState::check_r2(const Cycle& c, const Events& e, bool renamed_now, bool register_free) {
+  const uint64_t t = c.cycle;
+  const bool any_stall = e.stall_int_regs || e.stall_fp_regs || e.stall_row || e.stall_dispatch;
+  const bool in_r2 = !pending_.empty() && t >= pending_.front().accepted + 2 &&
+                     (last_complete_ == kNever || t > last_complete_);
+  if (!in_r2) {
+    if (any_stall) fail(t, "a stall event is raised with no group in R2");
+    return;
+  }
+  std::ostringstream text;
+  if (renamed_now && any_stall) {
+    fail(t, "a stall event is raised in the cycle the group in R2 completes renaming");
+    return;
+  }
+  if (!renamed_now && !any_stall) {
+    text << "the group accepted in cycle " << pending_.front().accepted << " is in R2 and neither completes renaming "
+         << "nor raises a stall event (a declined share must cost no cycle)";
+    fail(t, text.str());
+    return;
+  }
+  const bool no_row = rows_live() >= cfg_.rob_rows || rows_[next_row_].state != RowState::Free;
+  if (e.stall_row && !no_row) {
+    fail(t, "stall_row is raised with a row free");
+    return;
+  }
+  if (e.stall_dispatch && register_free) {
+    fail(t, "stall_dispatch is raised with the dispatch register free or emptied in the cycle");
+    return;
+  }
+
+  // Each µop with a destination needs a register, as an ordinary µop or as a
+  // spare for its offered share, except zero idioms and moves whose root is
+  // p0. A bypass onto p0 needs none, which the model cannot foresee.
+  unsigned need[2] = {0, 0};
+  unsigned slack[2] = {0, 0};
+  unsigned moves[2] = {0, 0};
+  register_needs(pending_.front(), need, slack, moves);
+  const bool stalled[2] = {e.stall_int_regs, e.stall_fp_regs};
+  for (int fp = 0; fp < 2; fp++) {
+    const unsigned have = registers_available(fp, t);
+    const char* list_name = fp ? "FP" : "integer";
+    if (stalled[fp] && need[fp] <= have) {
+      text << (fp ? "stall_fp_regs" : "stall_int_regs") << " is raised, but the group needs " << need[fp] << " "
+           << list_name << " registers with " << have << " available";
+    } else if (renamed_now && need[fp] - slack[fp] > have) {
+      text << "the group completed renaming with " << have << " " << list_name << " registers available for its "
+           << need[fp] - slack[fp] << " registers and spares for its offered shares (" << moves[fp]
+           << " moves whose root is not p0)";
+    } else {
+      continue;
+    }
+    fail(t, text.str());
+    return;
+  }
+}
+
+void TlmState::register_needs(const PendingGroup& group, unsigned need[2], unsigned slack[2], unsigned moves[2]) const {
+  std::vector<bool> zero(cfg_.int_arch), maybe_zero(cfg_.int_arch, false), maybe_fp(cfg_.fp_arch, false);
+  for (unsigned a = 0; a < cfg_.int_arch; a++) zero[a] = int_map_[a] == 0;
+  bool load_seen = false;
+  for (unsigned i = 0; i < cfg_.width && group.group.slot[i].valid; i++) {
+    const UopClass cls = classify(cfg_, group.group.slot[i].insn);
+    if (!cls.rd.valid) continue;
+    const bool fp = cls.rd.fp;
+    bool to_zero = false;
+    bool perhaps = false;
+    if (cls.zero_idiom) {
+      to_zero = true;
+    } else if (cfg_.movelim && cls.move) {
+      const RegRef& source = cls.src[cls.src[0].valid && !cls.src[0].fp && cls.src[0].arch == 0 ? 1 : 0];
+      to_zero = !source.fp && zero[source.arch];
+      perhaps = source.fp ? maybe_fp[source.arch] : maybe_zero[source.arch];
+    } else if (cfg_.membyp && cls.eligible_load() && !load_seen && !group.no_bypass) {
+      perhaps = true;
+    }
+    if (cls.eligible_load()) load_seen = true;
+    if (!to_zero) {
+      need[fp]++;
+      slack[fp] += perhaps;
+      moves[fp] += cfg_.movelim && cls.move;
+    }
+    if (fp) {
+      maybe_fp[cls.rd.arch] = perhaps;
+    } else {
+      zero[cls.rd.arch] = to_zero;
+      maybe_zero[cls.rd.arch] = perhaps;
+    }
+  }
+}
+
+// Registers a group completing in cycle t can take: those on the list at
+// the start of t - 1, less those taken in t - 1, and at most W.
+unsigned TlmState::registers_available(bool fp, uint64_t t) const {
+  const FreeList& fl = fp ? fp_list_ : int_list_;
+  unsigned count = 0;
+  while (count < cfg_.width && count < fl.count() && fl.usable(fl.head + count) <= t) count++;
+  return count;
+}
+
+// The buffer declines the shares of a register past the free entries only
+// once every free entry is taken, and the shares of an entry past its limit
+// only when the entry reaches it. A trim in the same cycle may leave it one
+// lower.
+void TlmState::check_declines(uint64_t t, const Events& e, const GroupCounts& counts, unsigned free_entries) {
+  std::ostringstream text;
+  if (e.decline_full && counts.new_entries != free_entries) {
+    text << "decline_full " << e.decline_full << " while the group took " << counts.new_entries << " of the "
+         << free_entries << " entries free at the start of the cycle";
+    fail(t, text.str());
+    return;
+  }
+  const int limit = (1 << cfg_.counter_bits) - 1;
+  const bool load_declined = e.byp_declined;
+  if (cfg_.movelim && e.decline_saturated && !load_declined && counts.declined_root_top < limit - 1) {
+    text << "decline_saturated " << e.decline_saturated << ", but no declined move reads a register whose entry is "
+         << "at the limit (" << counts.declined_roots << " declined moves read one with an entry, highest referenced "
+         << counts.declined_root_top << ")";
+    fail(t, text.str());
+  }
+}
+
+void TlmState::ideal_share(uint64_t id) {
+  if (id == 0) return;
+  if (++ideal_refs_[id] == 2) ideal_shared_++;
+}
+
+void TlmState::ideal_unshare(uint64_t id) {
+  if (id == 0) return;
+  const auto found = ideal_refs_.find(id);
+  if (found == ideal_refs_.end()) return;
+  if (found->second == 2) ideal_shared_--;
+  if (--found->second == 0) ideal_refs_.erase(found);
 }
 
 void TlmState::check_reset_cycle(const Cycle& c) {
@@ -838,6 +1017,8 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
   out.row = next_row_;
   bool snapshot_done = false;
   unsigned count = 0;
+  std::vector<std::pair<bool, unsigned>> declined_roots;
+  std::vector<unsigned> through_load;  // registers of the unbypassed load and of moves through it
   for (unsigned i = 0; i < cfg_.width; i++) {
     const DecodeSlot& in = pending.group.slot[i];
     if (!in.valid) break;
@@ -850,12 +1031,14 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
     d.valid = true;
     d.payload = u.payload;
     Operand* source[3] = {&d.rs1, &d.rs2, &d.rs3};
+    std::array<uint64_t, 3> ideal_source{};
     for (unsigned j = 0; j < 3; j++) {
       const RegRef& ref = u.cls.src[j];
       if (!ref.valid) continue;
       source[j]->valid = true;
       source[j]->fp = ref.fp;
       source[j]->preg = map(ref.fp, ref.arch);
+      ideal_source[j] = ideal_map_[ref.fp][ref.arch];
     }
 
     // Elimination
@@ -929,7 +1112,7 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
           shared.live++;
           shared.shares++;
           row.shares = true;
-          share_entry(t, u.cls.rd.fp, value);
+          counts.new_entries += share_entry(t, u.cls.rd.fp, value, true);
         }
       } else if (unseen_bypass) {
         u.new_preg = 0;
@@ -942,7 +1125,7 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
           shared.live++;
           shared.shares++;
           row.shares = true;
-          share_entry(t, u.cls.rd.fp, root);
+          counts.new_entries += share_entry(t, u.cls.rd.fp, root, false);
         }
       } else if (u.cls.zero_idiom) {
         u.new_preg = 0;
@@ -974,6 +1157,34 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
       }
       entry = u.new_preg;
       d.rd = {true, u.cls.rd.fp, u.new_preg};
+
+      // Declined moves and the unbypassed load
+      if (cfg_.movelim && u.cls.move && !eliminated) {
+        const unsigned tag = root + (u.cls.rd.fp ? kFpTag : 0);
+        const bool passes = std::find(through_load.begin(), through_load.end(), tag) != through_load.end();
+        if (passes) {
+          counts.through_load++;
+          through_load.push_back(u.new_preg + (u.cls.rd.fp ? kFpTag : 0));
+        } else {
+          declined_roots.push_back({u.cls.rd.fp, root});
+        }
+      }
+      if (static_cast<int>(i) == first_load && !bypassed && u.alloc) {
+        through_load.push_back(u.new_preg + (u.cls.rd.fp ? kFpTag : 0));
+      }
+
+      // Ideal sharing
+      u.ideal_old = ideal_map_[u.cls.rd.fp][u.cls.rd.arch];
+      if (u.cls.move) {
+        const bool second = u.cls.src[0].valid && !u.cls.src[0].fp && u.cls.src[0].arch == 0;
+        u.ideal_new = ideal_source[second ? 1 : 0];
+      } else if (u.cls.zero_idiom) {
+        u.ideal_new = 0;
+      } else {
+        u.ideal_new = next_ideal_++;
+      }
+      ideal_share(u.ideal_new);
+      ideal_map_[u.cls.rd.fp][u.cls.rd.arch] = u.ideal_new;
     }
     d.move_elim = eliminated;
     d.byp_load = bypassed;
@@ -1004,6 +1215,12 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
       counts.snap_taken = u.snap;
       counts.snap_unavailable = !u.snap;
     }
+  }
+  for (const auto& declined : declined_roots) {
+    const int index = reg(declined.first, declined.second).entry;
+    if (index < 0) continue;
+    counts.declined_roots++;
+    counts.declined_root_top = std::max(counts.declined_root_top, entries_[index].referenced);
   }
   row.renamed = count;
   row.length = count;
@@ -1135,6 +1352,7 @@ void TlmState::commit(const Cycle& c) {
     u.committed = true;
     memory_committed_ += u.cls.eligible_load() || u.cls.store();
     if (!u.cls.rd.valid) continue;
+    ideal_unshare(u.ideal_old);
     pending.release.push_back({i, u.cls.rd.fp, u.cls.rd.arch, u.old_preg, u.new_preg, u.alloc});
     if (u.share) reg(u.cls.rd.fp, u.new_preg).retires++;
     if (u.share && pending.retire.empty()) pending.retire.push_back({u.cls.rd.fp, u.new_preg});
@@ -1249,11 +1467,12 @@ bool TlmState::undo_pending(bool fp, unsigned preg) const {
 // A share of a register with an entry adds to its referenced count, and one
 // of a register without an entry takes the lowest entry free at the start
 // of the cycle.
-void TlmState::share_entry(uint64_t t, bool fp, unsigned preg) {
+bool TlmState::share_entry(uint64_t t, bool fp, unsigned preg, bool bypass) {
   RegisterState& state = reg(fp, preg);
   if (state.entry >= 0) {
     entries_[state.entry].referenced++;
-    return;
+    entries_[state.entry].bypass = entries_[state.entry].bypass || bypass;
+    return false;
   }
   for (unsigned index = 0; index < entries_.size(); index++) {
     if (entries_at_start_[index].valid || entries_[index].valid) continue;
@@ -1263,10 +1482,12 @@ void TlmState::share_entry(uint64_t t, bool fp, unsigned preg) {
     entry.fp = fp;
     entry.preg = preg;
     entry.referenced = 1;
+    entry.bypass = bypass;
     state.entry = static_cast<int>(index);
-    return;
+    return true;
   }
   fail(t, "model: a share finds no entry free at the start of the cycle");
+  return false;
 }
 
 // A restore or walk step lowers referenced for the squashed shares it undoes.
@@ -1328,8 +1549,8 @@ void TlmState::buffer_steps(uint64_t t) {
   }
 }
 
-// Outside a recovery every entry with a committed overwrite (and, with
-// bypass, a retired share) at the start of the cycle loses one from each
+// Outside a recovery every entry with a committed overwrite (and, once a
+// bypass has shared it, a retired share) at the start of the cycle loses one from each
 // counter. Whether a zombie, or an entry freed in the same cycle, raises the
 // event is left open.
 void TlmState::trim_entries(uint64_t t, bool recovering, bool unseen, const Events& e) {
@@ -1339,7 +1560,7 @@ void TlmState::trim_entries(uint64_t t, bool recovering, bool unseen, const Even
     for (unsigned index = 0; index < entries_.size(); index++) {
       const Entry& start = entries_at_start_[index];
       Entry& entry = entries_[index];
-      if (!start.valid || start.committed < 1 || (cfg_.membyp && start.retired < 1)) continue;
+      if (!start.valid || start.committed < 1 || (start.bypass && start.retired < 1)) continue;
       const bool same = entry.valid && entry.fp == start.fp && entry.preg == start.preg;
       if (!same || start.zombie || entry.zombie) {
         open = true;
@@ -1503,6 +1724,8 @@ std::vector<ShareUndo> TlmState::undo_from(uint64_t t, uint64_t point) {
       u.squashed = true;
       if (!u.cls.rd.valid) continue;
       map(u.cls.rd.fp, u.cls.rd.arch) = u.old_preg;
+      ideal_map_[u.cls.rd.fp][u.cls.rd.arch] = u.ideal_old;
+      ideal_unshare(u.ideal_new);
       if (u.alloc) {
         FreeList& fl = list(u.cls.rd.fp);
         fl.head--;
@@ -1683,6 +1906,7 @@ bool Tlm::failed() const { return state_->failed; }
 const std::string& Tlm::error() const { return state_->error; }
 uint64_t Tlm::groups_checked() const { return state_->groups_checked; }
 unsigned Tlm::zombies_pending(bool fp) const { return state_->zombies(fp); }
+unsigned Tlm::ideal_shared() const { return state_->ideal_shared(); }
 void Tlm::allow_any_mismatch_target(bool allow) { state_->any_mismatch_target = allow; }
 
 }  // namespace rmr

@@ -25,6 +25,9 @@ class Tlm {
   // Zombie registers of a class not yet back on their list, as of the last
   // cycle checked.
   unsigned zombies_pending(bool fp) const;
+  // Registers with two or more live mappings in a renamer that shares every
+  // eligible move, with no limit on entries or counters.
+  unsigned ideal_shared() const;
 
   // The specification lets a mismatch flush name only a bypassed load. A
   // build without bypass can reach the mismatch recovery only by naming some
