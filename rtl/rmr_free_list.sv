@@ -17,8 +17,9 @@ module rmr_free_list
 
     output logic [        W-1:0][PregBits-1:0] window_o,
     output logic [CountBits-1:0]               window_count_o,
-    input  logic [CountBits-1:0]               pop_count_i,  // registers the group would take
-    input  logic                               pop_i,        // late: the group takes them
+    input  logic [CountBits-1:0]               pop_count_i,     // registers the group would take
+    input  logic [CountBits-1:0]               pop_extra_i,     // late: taken by declined shares
+    input  logic                               pop_i,           // late: the group takes them
 
     input logic                 snap_capture_i,
     input logic [ SnapBits-1:0] snap_id_i,
@@ -261,23 +262,63 @@ module rmr_free_list
     end
   end
 
-  // The pop count is known early and the pop itself late, so both next values are formed and
-  // the pop selects between them last.
-  logic [W-1:0][PregBits-1:0] window_popped;
-  logic [CountBits-1:0]       window_count_popped;
-  logic [W-1:0]               row_advance_popped;
+  // The base pop count is known early, and the extra count and the pop itself late. The base
+  // count shifts the window sources and picks the next values for every extra count, so the late
+  // inputs only select among them at the end.
+  logic [2*W-1:0][ PregBits-1:0] window_shifted;  // source base count + m
+  logic [    W:0][CountBits-1:0] count_popped;  // by extra count
+  logic [    W:0][        W-1:0] row_advance_popped;
+  ptr_t [    W:0]                head_popped;
+  logic [    W:0]                extra_select;
+
+  // A total past W never comes, because the pops stay within the window.
+  function automatic int unsigned pops_clipped(int unsigned base, int unsigned extra);
+    return (base + extra > W) ? W : base + extra;
+  endfunction
+
+  always_comb begin
+    window_shifted = '0;
+    count_popped = '0;
+    row_advance_popped = '0;
+    head_popped = '0;
+    for (int unsigned p = 0; p <= W; p++) begin
+      if (pop_count_i == CountBits'(p)) begin
+        for (int unsigned m = 0; m + p < 2 * W; m++) begin
+          window_shifted[m] = window_shifted[m] | window_source[m+p];
+        end
+        for (int unsigned d = 0; d <= W; d++) begin
+          count_popped[d] = count_popped[d] | count_after_pops[pops_clipped(p, d)];
+          row_advance_popped[d] = row_advance_popped[d] | row_advance[pops_clipped(p, d)];
+          head_popped[d] = head_popped[d] | head_offset[pops_clipped(p, d)];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned d = 0; d <= W; d++) begin
+      extra_select[d] = pop_extra_i == CountBits'(d);
+    end
+  end
+
+  logic [        W-1:0][PregBits-1:0] window_popped;
+  logic [CountBits-1:0]               window_count_popped;
+  logic [        W-1:0]               row_advance_taken;
+  ptr_t                               head_taken;
 
   always_comb begin
     window_popped       = '0;
     window_count_popped = '0;
-    row_advance_popped  = '0;
-    for (int unsigned p = 0; p <= W; p++) begin
-      if (pop_count_i == CountBits'(p)) begin
+    row_advance_taken   = '0;
+    head_taken          = '0;
+    for (int unsigned d = 0; d <= W; d++) begin
+      if (extra_select[d]) begin
         for (int unsigned k = 0; k < W; k++) begin
-          window_popped[k] = window_popped[k] | window_source[k+p];
+          window_popped[k] = window_popped[k] | window_shifted[k+d];
         end
-        window_count_popped = window_count_popped | count_after_pops[p];
-        row_advance_popped  = row_advance_popped | row_advance[p];
+        window_count_popped = window_count_popped | count_popped[d];
+        row_advance_taken   = row_advance_taken | row_advance_popped[d];
+        head_taken          = head_taken | head_popped[d];
       end
     end
   end
@@ -287,7 +328,7 @@ module rmr_free_list
       window_next[k] = pop_i ? window_popped[k] : window_source[k];
     end
     window_count_next = pop_i ? window_count_popped : count_after_pops[0];
-    row_advance_next  = pop_i ? row_advance_popped : row_advance[0];
+    row_advance_next  = pop_i ? row_advance_taken : row_advance[0];
     if (head_jump) begin
       window_count_next = '0;
     end
@@ -340,16 +381,8 @@ module rmr_free_list
     end
   end
 
-  ptr_t head_popped;
-
   always_comb begin
-    head_popped = '0;
-    for (int unsigned p = 0; p <= W; p++) begin
-      if (pop_count_i == CountBits'(p)) begin
-        head_popped = head_popped | head_offset[p];
-      end
-    end
-    head_next = pop_i ? head_popped : head_q;
+    head_next = pop_i ? head_taken : head_q;
     if (head_jump) begin
       head_next = jump_head;
     end
@@ -357,7 +390,8 @@ module rmr_free_list
 
   // SNAPSHOT HEADS
   // Each snapshot is clocked only when it captures, so its flops need no
-  // select. Recovery never restores an id before capturing it.
+  // select. Recovery never restores an id before capturing it. The snapshot
+  // pop count can come late, and it only selects among the head offsets.
   always_comb begin
     snap_head_d = '0;
     for (int unsigned p = 0; p <= W; p++) begin
@@ -527,16 +561,21 @@ module rmr_free_list
 
   assign lanes_spread = $countones(lane_taken) == $countones(release_valid_i);
 
+  logic [CountBits:0] pops_total;
+
+  assign pops_total = {1'b0, pop_count_i} + {1'b0, pop_extra_i};
+
   pop_within_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pop_i || pop_count_i <= window_count_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !pop_i || pops_total <= {1'b0, window_count_q});
 
   snap_pops_within_pops :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !snap_capture_i || (pop_i && snap_pops_i <= pop_count_i));
+      !snap_capture_i || (pop_i && {1'b0, snap_pops_i} <= pops_total));
 
   no_pops_in_jump :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !head_jump || ((!pop_i || pop_count_i == '0) && !snap_capture_i));
+      !head_jump || ((!pop_i || pops_total == '0) && !snap_capture_i));
 
   single_jump :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !jump_clash);

@@ -211,6 +211,7 @@ module rmr_rat
   logic        [        Ports-1:0][ ArchBits-1:0] map_read_arch;
   logic        [        Ports-1:0][ PregBits-1:0] map_read_preg;
   logic        [        Ports-1:0]                map_read_hint;
+  logic        [        Ports-1:0]                map_read_shared;
   logic        [            W-1:0]                hint_set_valid;
   logic        [            W-1:0]                hint_set_fp;
   logic        [            W-1:0][ ArchBits-1:0] hint_set_arch;
@@ -219,6 +220,7 @@ module rmr_rat
   logic        [            W-1:0]                map_write_fp;
   logic        [            W-1:0][ ArchBits-1:0] map_write_arch;
   logic        [            W-1:0][ PregBits-1:0] map_write_preg;
+  logic        [            W-1:0]                map_write_shared;
   logic        [      IntArch-1:0][ PregBits-1:0] commit_int_map;
   logic        [       FpArch-1:0][ PregBits-1:0] commit_fp_map;
 
@@ -227,11 +229,13 @@ module rmr_rat
   logic                                           pop;
   logic        [    CountBits-1:0]                int_pops;
   logic        [    CountBits-1:0]                int_snap_pops;
+  logic        [    CountBits-1:0]                int_pop_extra;
   logic        [FreeCountBits-1:0]                int_free_count;
   logic        [            W-1:0][ PregBits-1:0] fp_window;
   logic        [    CountBits-1:0]                fp_window_count;
   logic        [    CountBits-1:0]                fp_pops;
   logic        [    CountBits-1:0]                fp_snap_pops;
+  logic        [    CountBits-1:0]                fp_pop_extra;
   logic        [FreeCountBits-1:0]                fp_free_count;
 
   logic        [            W-1:0]                int_release_valid;
@@ -287,6 +291,7 @@ module rmr_rat
   logic        [            W-1:0]                share_fp;
   logic        [            W-1:0][ PregBits-1:0] share_preg;
   logic        [            W-1:0]                share_new;
+  logic        [            W-1:0]                share_bypass;
   logic        [            W-1:0]                share_decline;
   logic        [            W-1:0]                share_saturated;
   logic        [            W-1:0]                share_limit;
@@ -384,6 +389,7 @@ module rmr_rat
       .share_fp_o         (share_fp),
       .share_preg_o       (share_preg),
       .share_new_o        (share_new),
+      .share_bypass_o     (share_bypass),
       .share_decline_i    (share_decline),
       .share_saturated_i  (share_saturated),
       .share_limit_i      (share_limit),
@@ -431,6 +437,7 @@ module rmr_rat
       .read_arch_i   (map_read_arch),
       .read_preg_o   (map_read_preg),
       .read_hint_o   (map_read_hint),
+      .read_shared_o (map_read_shared),
       .hint_set_valid_i(hint_set_valid),
       .hint_set_fp_i (hint_set_fp),
       .hint_set_arch_i(hint_set_arch),
@@ -439,6 +446,7 @@ module rmr_rat
       .write_fp_i    (map_write_fp),
       .write_arch_i  (map_write_arch),
       .write_preg_i  (map_write_preg),
+      .write_shared_i(map_write_shared),
       .snap_capture_i(snap_capture),
       .snap_id_i     (snap_capture_id),
       .snap_slot_i   (snap_capture_slot),
@@ -453,6 +461,15 @@ module rmr_rat
       .commit_fp_i   (commit_fp_map)
   );
 
+  // The pipe marks no shared mapping and takes no extra register for a declined share yet, and
+  // it does not read the shared hints.
+  logic shared_unused;
+
+  assign map_write_shared = '0;
+  assign int_pop_extra    = '0;
+  assign fp_pop_extra     = '0;
+  assign shared_unused    = ^map_read_shared;
+
   // FREE LISTS
   rmr_free_list #(
       .Cfg      (Cfg),
@@ -465,6 +482,7 @@ module rmr_rat
       .window_o       (int_window),
       .window_count_o (int_window_count),
       .pop_count_i    (int_pops),
+      .pop_extra_i    (int_pop_extra),
       .pop_i          (pop),
       .snap_capture_i (snap_capture),
       .snap_id_i      (snap_capture_id),
@@ -490,6 +508,7 @@ module rmr_rat
       .window_o       (fp_window),
       .window_count_o (fp_window_count),
       .pop_count_i    (fp_pops),
+      .pop_extra_i    (fp_pop_extra),
       .pop_i          (pop),
       .snap_capture_i (snap_capture),
       .snap_id_i      (snap_capture_id),
@@ -684,6 +703,7 @@ module rmr_rat
         .share_fp_i       (share_fp),
         .share_preg_i     (share_preg),
         .share_new_i      (share_new),
+        .share_bypass_i   (share_bypass),
         .share_decline_o  (share_decline),
         .share_saturated_o(share_saturated),
         .share_limit_o    (share_limit),
@@ -716,7 +736,7 @@ module rmr_rat
   end else begin : gen_no_share
     logic share_unused;  // requests that no buffer takes
 
-    assign share_unused = ^{share_valid, share_fp, share_preg, share_new, share_apply,
+    assign share_unused = ^{share_valid, share_fp, share_preg, share_new, share_bypass, share_apply,
                             unshare_valid, unshare_fp, unshare_preg, share_commit_valid,
                             share_commit_fp, share_commit_preg, share_retire_valid,
                             share_retire_fp, share_retire_preg, zombie_taken};

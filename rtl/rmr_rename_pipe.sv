@@ -63,6 +63,7 @@ module rmr_rename_pipe
     output logic [             W-1:0]               share_fp_o,
     output logic [             W-1:0][PregBits-1:0] share_preg_o,
     output logic [             W-1:0]               share_new_o,
+    output logic [             W-1:0]               share_bypass_o,
     input  logic [             W-1:0]               share_decline_i,
     input  logic [             W-1:0]               share_saturated_i,
     input  logic [             W-1:0]               share_limit_i,
@@ -662,6 +663,7 @@ module rmr_rename_pipe
   // declined the same offer.
   assign declined_counted = declined_buffer & ~({W{flight_fail}} & (byp_here | through));
   assign share_apply_o = Sharing & r2_complete;
+  assign share_bypass_o = byp_here & share_valid_o;
 
   // P0 results that R1 cannot see in the move state
   assign r2_zero = {W{byp_zero}} & (byp_here | through);

@@ -17,10 +17,11 @@ module rmr_share_buffer
     input  logic [W-1:0]               share_fp_i,
     input  logic [W-1:0][PregBits-1:0] share_preg_i,
     input  logic [W-1:0]               share_new_i,        // allocated by the same group, no match
+    input  logic [W-1:0]               share_bypass_i,     // the bypassed load
     output logic [W-1:0]               share_decline_o,
     output logic [W-1:0]               share_saturated_o,  // decline cause: counter, else no entry
     output logic [W-1:0]               share_limit_o,      // its entry is at the limit
-    input  logic                       share_apply_i,      // the group completes with no decline
+    input  logic                       share_apply_i,      // the group completes
 
     // WALK DECREMENTS
     input logic [W-1:0]               unshare_valid_i,
@@ -77,6 +78,10 @@ module rmr_share_buffer
     return total;
   endfunction
 
+  function automatic counter_t clip(count_t value);
+    return (32'(value) > CounterMax) ? counter_t'(CounterMax) : counter_t'(value);
+  endfunction
+
   function automatic logic [Entries-1:0] lowest(logic [Entries-1:0] bits);
     logic [Entries-1:0] result;
     logic               seen;
@@ -90,34 +95,33 @@ module rmr_share_buffer
   endfunction
 
   // STATE
-  logic     [       Entries-1:0]              valid_q;  // live entry, never a zombie
-  logic     [       Entries-1:0]              valid_d;
-  logic     [       Entries-1:0]              zombie_q;
-  logic     [       Entries-1:0]              zombie_d;
-  tag_t     [       Entries-1:0]              tag_q;
-  counter_t [       Entries-1:0]              referenced_q;
-  counter_t [       Entries-1:0]              referenced_d;
-  counter_t [       Entries-1:0]              committed_q;
-  counter_t [       Entries-1:0]              committed_d;
-  counter_t [       Entries-1:0]              retired_q;
-  counter_t [       Entries-1:0]              retired_d;
-  counter_t [       Entries-1:0]              bias_q;
-  counter_t [       Entries-1:0]              bias_d;
-  logic     [     Snapshots-1:0][Entries-1:0] snap_valid_q;
-  logic     [     Snapshots-1:0][Entries-1:0] snap_valid_d;
-  counter_t [     Snapshots-1:0][Entries-1:0] snap_count;  // referenced plus bias at capture
-  logic     [ShareCountBits-1:0]              free_entries_q;
+  logic     [  Entries-1:0]              valid_q;  // live entry, never a zombie
+  logic     [  Entries-1:0]              valid_d;
+  logic     [  Entries-1:0]              zombie_q;
+  logic     [  Entries-1:0]              zombie_d;
+  tag_t     [  Entries-1:0]              tag_q;
+  counter_t [  Entries-1:0]              referenced_q;
+  counter_t [  Entries-1:0]              referenced_d;
+  counter_t [  Entries-1:0]              committed_q;
+  counter_t [  Entries-1:0]              committed_d;
+  counter_t [  Entries-1:0]              retired_q;
+  counter_t [  Entries-1:0]              retired_d;
+  counter_t [  Entries-1:0]              bias_q;
+  counter_t [  Entries-1:0]              bias_d;
+  logic     [Snapshots-1:0][Entries-1:0] snap_valid_q;
+  logic     [Snapshots-1:0][Entries-1:0] snap_valid_d;
+  counter_t [Snapshots-1:0][Entries-1:0] snap_count;  // referenced plus bias at capture
+  logic     [  Entries-1:0]              entry_bypass;  // a bypass has shared the entry
 
   // RENAME AND WALK MATCH
   // Walk decrements come only while the pipeline is empty, so they use the match ports of the
   // rename side. The port takes its tag by the share request, which settles long before the walk
   // valid bits, to keep the walk control off the decline path.
-  tag_t     [             W-1:0]              share_tag;
-  tag_t     [             W-1:0]              port_tag;
-  logic     [             W-1:0][Entries-1:0] port_hit;
-  logic     [             W-1:0][Entries-1:0] share_hit;
-  logic     [             W-1:0]              port_active;
-  logic                                       walking;
+  tag_t     [        W-1:0]              share_tag;
+  tag_t     [        W-1:0]              port_tag;
+  logic     [        W-1:0][Entries-1:0] port_hit;
+  logic     [        W-1:0][Entries-1:0] share_hit;
+  logic                                  walking;
 
   always_comb begin
     for (int i = 0; i < W; i++) begin
@@ -127,8 +131,6 @@ module rmr_share_buffer
         port_hit[i][e]  = valid_q[e] && tag_q[e] == port_tag[i];
         share_hit[i][e] = port_hit[i][e] && share_valid_i[i] && !share_new_i[i];
       end
-      // Taken as if the group completes; the late apply selects last
-      port_active[i] = unshare_valid_i[i] || (share_valid_i[i] && !share_new_i[i]);
     end
   end
 
@@ -139,7 +141,6 @@ module rmr_share_buffer
   logic   [W-1:0]        port_valid;
   logic   [W-1:0][W-1:0] same_register;  // [i][j], for an older request j
   logic   [W-1:0]        first_request;
-  logic   [W-1:0]        last_request;
   count_t [W-1:0]        request_rank;  // from 1, in slot order within its group
   count_t [W-1:0]        group_size;
   logic   [W-1:0]        capture_port;  // slot at or before the branch of a capture
@@ -156,15 +157,11 @@ module rmr_share_buffer
     end
     for (int i = 0; i < W; i++) begin
       first_request[i] = share_valid_i[i] && !(|same_register[i]);
-      last_request[i]  = port_valid[i];
       request_rank[i]  = count_ones(same_register[i]) + count_t'(1);
       group_size[i]    = '0;
       for (int k = 0; k < W; k++) begin
         if (k == i || same_register[k][i]) begin
           group_size[i] = group_size[i] + count_t'(1);
-        end
-        if (k > i && same_register[k][i]) begin
-          last_request[i] = 1'b0;
         end
       end
     end
@@ -188,6 +185,9 @@ module rmr_share_buffer
   logic [W-1:0] saturated;
   logic [W-1:0] new_register;
   count_t [W-1:0] alloc_rank;  // free entries taken by older registers of the group
+  logic [W:0] enough;  // [m]: at least m entries free at the start of the cycle
+  logic [W-1:0][W:0] room_left;  // [j][m]: at least m free entries left for slot j
+  logic [W:0] free_left;
   logic [W-1:0] full_first;
   logic [W-1:0] full;
 
@@ -205,12 +205,21 @@ module rmr_share_buffer
       end
       new_register[i] = first_request[i] && !matched[i];
     end
+    // The free entries left to each slot pass down the slots as a thermometer code, each new
+    // register shifting it by one, so the late matches only steer short selects.
+    free_left = enough;
+    for (int j = 0; j < W; j++) begin
+      room_left[j] = free_left;
+      if (new_register[j]) begin
+        free_left = {1'b0, free_left[W:1]};
+      end
+    end
     for (int j = 0; j < W; j++) begin
       alloc_rank[j] = '0;
       for (int k = 0; k < j; k++) begin
         alloc_rank[j] = alloc_rank[j] + count_t'(new_register[k]);
       end
-      full_first[j] = new_register[j] && 32'(alloc_rank[j]) >= 32'(free_entries_q);
+      full_first[j] = new_register[j] && !room_left[j][1];
     end
     for (int i = 0; i < W; i++) begin
       full[i] = full_first[i];
@@ -224,7 +233,7 @@ module rmr_share_buffer
   assign share_saturated_o = share_valid_i & ~full & saturated;
 
   // A hint is only worth setting on an entry already at the limit. One that reaches it in the
-  // replay is caught by the next group, and a replay that a recovery discards leaves no hint.
+  // completing cycle is caught by the next group.
   always_comb begin
     for (int i = 0; i < W; i++) begin
       share_limit_o[i] = matched[i] && headroom[i] == '0;
@@ -234,7 +243,9 @@ module rmr_share_buffer
   // ALLOCATION
   // The k-th new register of the group takes the k-th entry free at the start of the cycle. The
   // order of the free entries comes from registered bits alone and settles beside the matches,
-  // so only the late selects of the new registers run on to the entries.
+  // so only the late selects of the new registers run on to the entries. A register declined for
+  // a full buffer finds no free entry at its rank, and shares past the limit are clipped from the
+  // count, so an allocation holds the accepted shares alone.
   localparam int unsigned Half = Entries / 2;
 
   logic     [Entries-1:0]              free_start;
@@ -285,6 +296,12 @@ module rmr_share_buffer
         free_pick[k][e] = free_start[e] && free_below[k][e] && !free_below[k+1][e];
       end
     end
+    for (int m = 0; m <= W; m++) begin
+      enough[m] = 1'b0;
+      for (int t = 0; t <= m; t++) begin
+        enough[m] |= free_below[t][Half] && upper_below[m-t][Entries];
+      end
+    end
   end
 
   always_comb begin
@@ -295,8 +312,8 @@ module rmr_share_buffer
       for (int j = 0; j < W; j++) begin
         rank_select[k][j] = new_register[j] && alloc_rank[j] == count_t'(k);
         rank_tag[k] |= share_tag[j] & {TagBits{rank_select[k][j]}};
-        rank_count[k] |= counter_t'(group_size[j]) & {CounterBits{rank_select[k][j]}};
-        rank_capture[k] |= counter_t'(capture_group_size[j]) & {CounterBits{rank_select[k][j]}};
+        rank_count[k] |= clip(group_size[j]) & {CounterBits{rank_select[k][j]}};
+        rank_capture[k] |= clip(capture_group_size[j]) & {CounterBits{rank_select[k][j]}};
       end
       rank_taken[k] = |rank_select[k];
     end
@@ -375,10 +392,10 @@ module rmr_share_buffer
 
   // TRIM
   // Every entry that qualifies is trimmed in the same cycle, and the trim merges with that
-  // cycle's shares, commits and retires. The bias keeps a capture in the same cycle exact. With
-  // bypass, a sharer may come after the overwrite it shares past, so only a retired sharer's
-  // reference may be taken; a move always reads a mapping that its overwriter has not yet
-  // killed, so a committed overwrite is enough without bypass.
+  // cycle's shares, commits and retires. The bias keeps a capture in the same cycle exact. A
+  // bypass may come after the overwrite it shares past, so an entry that a bypass has shared
+  // gives up only a retired sharer's reference. A move always reads a mapping that its
+  // overwriter has not yet killed, so a committed overwrite is enough for the other entries.
   logic [Entries-1:0] trim_select;
   logic               trim_allowed;
 
@@ -387,7 +404,7 @@ module rmr_share_buffer
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       trim_select[e] = trim_allowed && valid_q[e] && committed_q[e] != '0
-          && (!Cfg.MemByp || retired_q[e] != '0);
+          && (!entry_bypass[e] || retired_q[e] != '0);
     end
   end
 
@@ -436,26 +453,46 @@ module rmr_share_buffer
   // NEXT ENTRY STATE
   // Every source of the cycle is merged into one next value. A restore replaces referenced, and
   // the match ports add shares or take walk decrements. A trim never meets a restore or a walk.
-  logic     [Entries-1:0] lowered;
-  counter_t [Entries-1:0] port_count;
+  // Shares past the limit are declined in slot order, so the accepted shares of an entry are its
+  // matches clipped to its headroom. Only referenced takes the clipped count. The valid bits
+  // read the raw count, to keep the clip off their path, and do so only for a trim at referenced
+  // one or for walk decrements, where the two counts agree.
+  logic     [      W-1:0][Entries-1:0] share_taken;  // accepted share, if the group completes
+  logic     [Entries-1:0]              lowered;
+  logic     [Entries-1:0]              valid_applied;
+  logic     [Entries-1:0]              valid_kept;
+  counter_t [Entries-1:0]              port_count;
+  counter_t [Entries-1:0]              share_count;
+  counter_t [Entries-1:0]              capture_shares;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       logic          [W-1:0] lanes;
+      logic          [W-1:0] capture_lanes;
+      counter_t              room;
       logic                  walked;
       counter_t              base;
       counter_t              reference;
       wide_counter_t         commits;
       logic                  released;
       logic                  emptied;
+      logic                  emptied_kept;  // the same if the group does not complete
       logic                  orphaned;
 
+      room   = ~referenced_q[e];
       walked = 1'b0;
       for (int i = 0; i < W; i++) begin
-        lanes[i] = port_hit[i][e] && port_active[i];
+        share_taken[i][e] = share_hit[i][e] && 32'(request_rank[i]) <= 32'(room);
+        lanes[i] = share_hit[i][e] || (port_hit[i][e] && unshare_valid_i[i]);
+        capture_lanes[i] = share_hit[i][e] && capture_port[i];
         walked |= port_hit[i][e] && unshare_valid_i[i];
       end
       port_count[e] = counter_t'(count_ones(lanes));
+      share_count[e] = (port_count[e] > room) ? room : port_count[e];
+      capture_shares[e] = counter_t'(count_ones(capture_lanes));
+      if (capture_shares[e] > room) begin
+        capture_shares[e] = room;
+      end
 
       // The rule tests the base value against the port count rather than their sum, to keep an
       // adder off the path to the valid bits. Shares never take an entry below its committed
@@ -466,25 +503,30 @@ module rmr_share_buffer
       // A trimmed entry has committed of one or more, so a commit on it frees it, and shares
       // keep it.
       if (trim_select[e]) begin
-        reference = referenced_q[e] - counter_t'(1) + (share_apply_i ? port_count[e] : '0);
+        reference = referenced_q[e] - counter_t'(1) + (share_apply_i ? share_count[e] : '0);
         commits   = wide_counter_t'(committed_q[e]) + wide_counter_t'(commit_count[e])
             - wide_counter_t'(1);
-        emptied   = referenced_q[e] == counter_t'(1) && (port_count[e] == '0 || !share_apply_i);
-        orphaned  = 1'b0;
+        emptied = referenced_q[e] == counter_t'(1) && port_count[e] == '0;
+        emptied_kept = referenced_q[e] == counter_t'(1);
+        orphaned = 1'b0;
       end else begin
-        reference = walking ? base - port_count[e]
-            : share_apply_i ? base + port_count[e] : base;
+        reference = walking ? base - port_count[e] : share_apply_i ? base + share_count[e] : base;
         commits   = wide_counter_t'(committed_q[e]) + wide_counter_t'(commit_count[e]);
         if (walking) begin
-          emptied  = port_count[e] == base && commits == '0;
+          emptied = port_count[e] == base && commits == '0;
+          emptied_kept = emptied;
           orphaned = !released && 32'(commits) + 32'(port_count[e]) > 32'(base);
         end else begin
-          emptied  = base == '0 && commits == '0;
+          emptied = base == '0 && commits == '0;
+          emptied_kept = emptied;
           orphaned = !released && commits > wide_counter_t'(base);
         end
       end
 
-      valid_d[e] = alloc[e] || (valid_q[e] && !released && !emptied && !orphaned);
+      // Both outcomes of the group are formed, so the late apply selects last.
+      valid_applied[e] = alloc_taken[e] || (valid_q[e] && !released && !emptied && !orphaned);
+      valid_kept[e] = valid_q[e] && !released && !emptied_kept && !orphaned;
+      valid_d[e] = share_apply_i ? valid_applied[e] : valid_kept[e];
       zombie_d[e] = (zombie_q[e] && !(zombie_taken_i && zombie_first[e]))
           || (valid_q[e] && orphaned);
 
@@ -499,11 +541,12 @@ module rmr_share_buffer
         bias_d[e]       = '0;
       end else begin
         referenced_d[e] = reference;
-        committed_d[e]  = commits[CounterBits-1:0];
-        // Only the bypass needs the retired count, so it stays zero without it.
+        committed_d[e] = commits[CounterBits-1:0];
+        // Only the bypass needs the retired count, so it stays zero without it. An entry that
+        // no bypass has shared may trim with retired at zero, which then stays at zero.
         retired_d[e]    = Cfg.MemByp ? retired_q[e] + counter_t'(retire_hit[e])
-            - counter_t'(trim_select[e]) : '0;
-        bias_d[e]       = bias_q[e] + counter_t'(trim_select[e]);
+            - counter_t'(trim_select[e] && retired_q[e] != '0) : '0;
+        bias_d[e] = bias_q[e] + counter_t'(trim_select[e]);
       end
     end
   end
@@ -518,17 +561,13 @@ module rmr_share_buffer
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      logic [W-1:0] lanes;
-      for (int i = 0; i < W; i++) begin
-        lanes[i] = port_hit[i][e] && port_active[i] && capture_port[i];
-      end
       // A capture comes only with a completing group, so it takes the allocation as made
       if (alloc_taken[e]) begin
         capture_valid[e] = alloc_capture[e] != '0;
         capture_count[e] = alloc_capture[e];
       end else begin
         capture_valid[e] = valid_d[e];
-        capture_count[e] = referenced_q[e] + bias_q[e] + counter_t'(count_ones(lanes));
+        capture_count[e] = referenced_q[e] + bias_q[e] + capture_shares[e];
       end
     end
   end
@@ -573,114 +612,86 @@ module rmr_share_buffer
     assign snap_count[s] = snap_count_q;
   end
 
-  // FREE ENTRIES
-  // The next count is the last one plus the changes of the cycle. Frees by commit and walk are
-  // counted over the lanes and ports that name the entry last, and a restore subtracts the
-  // entries that a commit keeps, so no sum over all entries waits for the matches.
-  logic [             W-1:0] walk_frees;
-  logic [             W-1:0] restore_kept;
-  logic [       Entries-1:0] restore_frees;
-  logic [       Entries-1:0] commit_named;
-  logic [       Entries-1:0] commit_clear;
-  logic [       Entries-1:0] trim_frees;  // as if the group does not complete
-  logic [       Entries-1:0] trim_kept;  // kept by the shares of a completing group
-  logic                      zombie_frees;
-  logic [ShareCountBits-1:0] free_entries_d;
+  // BYPASS BITS
+  // Set by an applied bypass share, the allocation included, and cleared with the valid bit.
+  if (Cfg.MemByp) begin : gen_bypass
+    logic [Entries-1:0] bypass_q;
+    logic [Entries-1:0] bypass_d;
+    logic [      W-1:0] group_bypass;  // [j]: an accepted share of new register j bypasses
+    logic [      W-1:0] rank_bypass;
+    logic [Entries-1:0] alloc_bypass;
+    logic [Entries-1:0] share_bypass;
 
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      commit_named[e] = 1'b0;
-      for (int l = 0; l < W; l++) begin
-        commit_named[e] |= commit_hit[l][e];
+    always_comb begin
+      for (int j = 0; j < W; j++) begin
+        group_bypass[j] = 1'b0;
+        for (int k = 0; k < W; k++) begin
+          group_bypass[j] |= (k == j || same_register[k][j]) && share_valid_i[k]
+              && share_bypass_i[k] && !saturated[k];
+        end
       end
-      commit_clear[e]  = committed_q[e] == '0 && !commit_named[e];
-      restore_frees[e] = restore_i && valid_q[e] && restored[e] == '0 && committed_q[e] == '0;
-    end
-    for (int l = 0; l < W; l++) begin
-      restore_kept[l] = commit_youngest[l] && |(commit_hit[l] & restore_frees);
-    end
-    for (int i = 0; i < W; i++) begin
-      counter_t referenced;
-      logic     clear;
-      referenced = '0;
-      clear      = 1'b0;
+      for (int k = 0; k < W; k++) begin
+        rank_bypass[k] = |(rank_select[k] & group_bypass);
+      end
       for (int e = 0; e < Entries; e++) begin
-        referenced |= referenced_q[e] & {CounterBits{port_hit[i][e]}};
-        clear |= commit_clear[e] && port_hit[i][e];
+        alloc_bypass[e] = 1'b0;
+        for (int k = 0; k < W; k++) begin
+          alloc_bypass[e] |= free_pick[k][e] && rank_bypass[k];
+        end
+        share_bypass[e] = 1'b0;
+        for (int i = 0; i < W; i++) begin
+          share_bypass[e] |= share_taken[i][e] && share_bypass_i[i];
+        end
+        if (!share_apply_i) begin
+          bypass_d[e] = valid_kept[e] && bypass_q[e];
+        end else if (alloc_taken[e]) begin
+          bypass_d[e] = alloc_bypass[e];
+        end else begin
+          bypass_d[e] = valid_applied[e] && (bypass_q[e] || share_bypass[e]);
+        end
       end
-      walk_frees[i] = unshare_valid_i[i] && last_request[i] && clear
-          && 32'(request_rank[i]) == 32'(referenced);
     end
-    for (int e = 0; e < Entries; e++) begin
-      logic walked;
-      logic shared;
-      walked = 1'b0;
-      shared = 1'b0;
-      for (int i = 0; i < W; i++) begin
-        walked |= port_hit[i][e] && unshare_valid_i[i];
-        shared |= port_hit[i][e] && port_active[i];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bypass_q <= '0;
+      end else begin
+        bypass_q <= bypass_d;
       end
-      trim_frees[e] = trim_select[e] && referenced_q[e] == counter_t'(1) && !walked
-          && !commit_named[e];
-      trim_kept[e] = trim_frees[e] && shared;
     end
-    zombie_frees = zombie_taken_i && zombie_valid_o;
+
+    assign entry_bypass = bypass_q;
+  end else begin : gen_no_bypass
+    logic unused_bypass;
+
+    assign entry_bypass  = '0;
+    assign unused_bypass = ^share_bypass_i;
   end
 
-  // The matches settle late, so their counts join the early sum last. Both outcomes of the group
-  // are summed apart, so the late apply only selects.
-  logic [ShareCountBits-1:0] early_count;
-  logic [ShareCountBits-1:0] kept_count;
-  logic [ShareCountBits-1:0] apply_count;
-
-  // The entries a restore frees are registered and counted a cycle late, off the path from the
-  // restore select. The count then reads low for one cycle, in which the pipeline is empty.
-  logic [       Entries-1:0] restore_freed_q;
-  logic [             W-1:0] restore_kept_q;
-  logic [ShareCountBits-1:0] restore_gain;
-
-  always_comb begin
-    restore_gain = ShareCountBits'($countones(restore_freed_q))
-        - ShareCountBits'($countones(restore_kept_q));
-    early_count = ShareCountBits'(
-        32'(free_entries_q) + 32'(restore_gain) + 32'(zombie_frees));
-    kept_count = early_count
-        + ShareCountBits'($countones({commit_frees, walk_frees, trim_frees}));
-    // The complement of the new registers counts W less their number.
-    apply_count = early_count - ShareCountBits'(W) + ShareCountBits'(
-        $countones({commit_frees, walk_frees, trim_frees & ~trim_kept, ~new_register}));
-    free_entries_d = share_apply_i ? apply_count : kept_count;
-  end
-
-  assign free_entries_o = free_entries_q;
-
-  // The status port counts the entries themselves, so the late restore count never shows there.
+  // ENTRY COUNTS
+  // Both come from the registered bits alone, so no share, decline or apply of the cycle reaches
+  // the pre-decline in R1.
+  assign free_entries_o = ShareCountBits'($countones(free_start));
   assign used_o = ShareCountBits'($countones(valid_q | zombie_q));
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q         <= '0;
-      zombie_q        <= '0;
-      referenced_q    <= '0;
-      committed_q     <= '0;
-      retired_q       <= '0;
-      bias_q          <= '0;
-      snap_valid_q    <= '0;
-      free_entries_q  <= ShareCountBits'(Entries);
-      restore_freed_q <= '0;
-      restore_kept_q  <= '0;
+      valid_q      <= '0;
+      zombie_q     <= '0;
+      referenced_q <= '0;
+      committed_q  <= '0;
+      retired_q    <= '0;
+      bias_q       <= '0;
+      snap_valid_q <= '0;
     end else begin
-      valid_q         <= valid_d;
-      zombie_q        <= zombie_d;
-      referenced_q    <= referenced_d;
-      committed_q     <= committed_d;
-      retired_q       <= retired_d;
-      bias_q          <= bias_d;
-      snap_valid_q    <= snap_valid_d;
-      free_entries_q  <= free_entries_d;
-      restore_freed_q <= restore_frees;
-      restore_kept_q  <= restore_kept;
+      valid_q      <= valid_d;
+      zombie_q     <= zombie_d;
+      referenced_q <= referenced_d;
+      committed_q  <= committed_d;
+      retired_q    <= retired_d;
+      bias_q       <= bias_d;
+      snap_valid_q <= snap_valid_d;
     end
   end
 
@@ -699,9 +710,11 @@ module rmr_share_buffer
     !(|share_valid_i) || (!walking && !restore_i))
   else $error("share requests meet a restore or walk decrements");
 
-  a_apply_without_decline :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !share_apply_i || !(|share_decline_o))
-  else $error("shares applied with a decline");
+  a_bypass_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      share_bypass_i
+  ) && (share_bypass_i & ~share_valid_i) == '0)
+  else $error("bypass flag on more than one share or on no share");
 
   a_restore_apart_from_walk :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(restore_i && walking))
@@ -766,7 +779,6 @@ module rmr_share_buffer
   end
 
   // An entry held by a snapshot in two cycles in a row keeps its tag.
-  logic               free_count_wrong;
   logic [Entries-1:0] snap_held_q;
   tag_t [Entries-1:0] tag_last_q;
   logic [Entries-1:0] tag_moved;
@@ -777,9 +789,30 @@ module rmr_share_buffer
   end
 
   always_comb begin
-    free_count_wrong = 32'(free_entries_q) + 32'(restore_gain) != 32'($countones(free_start));
     for (int e = 0; e < Entries; e++) begin
       tag_moved[e] = snap_held[e] && snap_held_q[e] && tag_q[e] != tag_last_q[e];
+    end
+  end
+
+  // Applied shares are counted again from the decline outputs, per entry: those that name it,
+  // or those of its register where the group allocates it.
+  logic apply_miscount;
+
+  always_comb begin
+    apply_miscount = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      logic [W-1:0] accepted;
+      logic [W-1:0] taken;
+      for (int i = 0; i < W; i++) begin
+        accepted[i] = share_valid_i[i] && !share_decline_o[i]
+            && (alloc[e] ? share_tag[i] == alloc_tag[e] : share_hit[i][e]);
+        taken[i] = share_taken[i][e];
+      end
+      if (alloc[e]) begin
+        apply_miscount |= 32'(count_ones(accepted)) != 32'(alloc_count[e]);
+      end else begin
+        apply_miscount |= accepted != taken || 32'(count_ones(accepted)) != 32'(share_count[e]);
+      end
     end
   end
 
@@ -802,6 +835,10 @@ module rmr_share_buffer
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !commit_free[e] || !(|named_by_share[e]))
     else $error("commit frees entry %0d while a share names it", e);
+
+    a_bypass_on_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !entry_bypass[e] || valid_q[e])
+    else $error("entry %0d carries a bypass bit and is not valid", e);
 
     for (genvar s = 0; s < Snapshots; s++) begin : gen_snapshot_checks
       a_snapshot_entry_valid :
@@ -840,9 +877,9 @@ module rmr_share_buffer
     !retire_valid_i || !(|(retire_tag_match & zombie_q)))
   else $error("retire names a zombie");
 
-  a_free_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !free_count_wrong)
-  else $error("free entry count differs from the entries");
+  a_applied_shares_accepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !share_apply_i || !apply_miscount)
+  else $error("applied shares differ from the offers not declined");
 
   a_unique_tags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !tag_clash)

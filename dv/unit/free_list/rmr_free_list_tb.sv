@@ -110,10 +110,13 @@ module rmr_free_list_tb;
     // DUT
     logic [            W-1:0][PregBits-1:0] window;
     logic [    CountBits-1:0]               window_count;
-    logic [    CountBits-1:0]               pop_count;
+    logic [    CountBits-1:0]               pop_count;  // base and extra together
+    logic [    CountBits-1:0]               extra_count;
     logic [    CountBits-1:0]               idle_count;  // offered while nothing is popped
+    logic [    CountBits-1:0]               idle_extra;
     logic                                   pop_take;
     logic [    CountBits-1:0]               pop_request;
+    logic [    CountBits-1:0]               pop_extra;
     logic                                   snap_capture;
     logic [     SnapBits-1:0]               snap_id;
     logic [    CountBits-1:0]               snap_pops;
@@ -137,6 +140,7 @@ module rmr_free_list_tb;
         .window_o       (window),
         .window_count_o (window_count),
         .pop_count_i    (pop_request),
+        .pop_extra_i    (pop_extra),
         .pop_i          (pop_take),
         .snap_capture_i (snap_capture),
         .snap_id_i      (snap_id),
@@ -213,6 +217,8 @@ module rmr_free_list_tb;
     int unsigned resets;
     int unsigned first_cycle_pops;
     int unsigned short_cases;
+    histogram_t extra_seen;
+    int unsigned capture_past_base;  // snapshot pops that include extra pops
     rotation_t pop_rotation;
     rotation_t release_rotation;
     bank_count_t hole_rotation;
@@ -269,6 +275,7 @@ module rmr_free_list_tb;
       for (int unsigned n = 0; n <= W; n++) begin
         pops_seen[n] = 0;
         releases_seen[n] = 0;
+        extra_seen[n] = 0;
       end
       release_holes = 0;
       captures = 0;
@@ -285,6 +292,7 @@ module rmr_free_list_tb;
       resets = 0;
       first_cycle_pops = 0;
       short_cases = 0;
+      capture_past_base = 0;
       pop_wraps = 0;
       release_wraps = 0;
       commit_wraps = 0;
@@ -323,14 +331,17 @@ module rmr_free_list_tb;
       end
     endfunction
 
-    // A group that waits offers its count without popping, so a cycle without pops offers a
-    // random count with the pop low.
+    // A group that waits offers its count without popping, so a cycle without pops offers random
+    // counts with the pop low. A popping group splits its count into a base and a late extra.
     assign pop_take    = pop_count != '0 || snap_capture;
-    assign pop_request = pop_take ? pop_count : idle_count;
+    assign pop_request = pop_take ? pop_count - extra_count : idle_count;
+    assign pop_extra   = pop_take ? extra_count : idle_extra;
 
     function automatic void drive_idle();
       pop_count     = '0;
+      extra_count   = '0;
       idle_count    = CountBits'(draw(W + 1));
+      idle_extra    = CountBits'(draw(W + 1));
       snap_capture  = 1'b0;
       snap_id       = '0;
       snap_pops     = '0;
@@ -346,7 +357,9 @@ module rmr_free_list_tb;
     // Inputs are random while the list is in reset, which must ignore them.
     function automatic void drive_noise();
       pop_count     = CountBits'(draw(W + 1));
+      extra_count   = CountBits'(draw(int'(pop_count) + 1));
       idle_count    = CountBits'(draw(W + 1));
+      idle_extra    = CountBits'(draw(W + 1));
       snap_capture  = 1'(draw(2));
       snap_id       = SnapBits'(draw(Snapshots));
       snap_pops     = CountBits'(draw(W + 1));
@@ -526,12 +539,15 @@ module rmr_free_list_tb;
       if (!jump) begin
         pops = after_reset ? window_expected : pick_pops(window_expected);
         pop_count = CountBits'(pops);
+        extra_count = CountBits'((draw(3) == 0) ? 0 : draw(pops + 1));
         spec_next = speculative + pops;
+        extra_seen[extra_count]++;
         if (free_ids.size() > 0 && draw(5) == 0) begin
           snap_capture = 1'b1;
           snap_id = SnapBits'(free_ids[draw(free_ids.size())]);
           snap_pops = CountBits'(draw(pops + 1));
           captures++;
+          if (snap_pops > pop_count - extra_count) capture_past_base++;
         end
         pops_seen[pops]++;
         pop_rotation[bank_of(head_start)][pops]++;
@@ -636,6 +652,10 @@ module rmr_free_list_tb;
       for (int unsigned n = 0; n <= W; n++) begin
         if (pops_seen[n] == 0) $fatal(1, "env %0d: never popped %0d", g, n);
         if (releases_seen[n] == 0) $fatal(1, "env %0d: never released %0d", g, n);
+        if (extra_seen[n] == 0) $fatal(1, "env %0d: never popped %0d late", g, n);
+      end
+      if (capture_past_base == 0) begin
+        $fatal(1, "env %0d: no snapshot took pops past the base count", g);
       end
       if (release_holes == 0) $fatal(1, "env %0d: no release with holes", g);
       if (captures == 0 || restores == 0 || returns == 0 || copies == 0) begin

@@ -84,6 +84,7 @@ module rmr_share_buffer_tb;
     logic [             W-1:0]               share_fp;
     logic [             W-1:0][PregBits-1:0] share_preg;
     logic [             W-1:0]               share_new;
+    logic [             W-1:0]               share_bypass;
     logic [             W-1:0]               share_decline;
     logic [             W-1:0]               share_saturated;
     logic [             W-1:0]               share_limit;
@@ -122,6 +123,7 @@ module rmr_share_buffer_tb;
         .share_fp_i       (share_fp),
         .share_preg_i     (share_preg),
         .share_new_i      (share_new),
+        .share_bypass_i   (share_bypass),
         .share_decline_o  (share_decline),
         .share_saturated_o(share_saturated),
         .share_limit_o    (share_limit),
@@ -160,6 +162,7 @@ module rmr_share_buffer_tb;
     logic [  Entries-1:0][CounterBits-1:0]                  probe_com;
     logic [  Entries-1:0][CounterBits-1:0]                  probe_ret;
     logic [  Entries-1:0][CounterBits-1:0]                  probe_bias;
+    logic [  Entries-1:0]                                   probe_bypass;
     logic [Snapshots-1:0][    Entries-1:0]                  probe_snap_valid;
     logic [Snapshots-1:0][    Entries-1:0][CounterBits-1:0] probe_snap_count;
 
@@ -170,6 +173,7 @@ module rmr_share_buffer_tb;
     assign probe_com        = u_dut.committed_q;
     assign probe_ret        = u_dut.retired_q;
     assign probe_bias       = u_dut.bias_q;
+    assign probe_bypass     = u_dut.entry_bypass;
     assign probe_snap_valid = u_dut.snap_valid_q;
     assign probe_snap_count = u_dut.snap_count;
 
@@ -183,10 +187,10 @@ module rmr_share_buffer_tb;
     int m_com[Entries];
     int m_ret[Entries];
     int m_bias[Entries];
+    bit m_bypass[Entries];  // a bypass share has been applied since allocation
     bit m_snap_valid[Snapshots][Entries];
     int m_snap_stored[Snapshots][Entries];
     int m_free;
-    int m_lag;  // entries a restore freed, which the count shows a cycle late
 
     bit n_valid[Entries];
     bit n_zombie[Entries];
@@ -195,10 +199,10 @@ module rmr_share_buffer_tb;
     int n_com[Entries];
     int n_ret[Entries];
     int n_bias[Entries];
+    bit n_bypass[Entries];
     bit n_snap_valid[Snapshots][Entries];
     int n_snap_stored[Snapshots][Entries];
     int n_free;
-    int n_lag;
 
     // Expected outputs of the cycle
     bit x_decline[W];
@@ -216,6 +220,10 @@ module rmr_share_buffer_tb;
     int f_share_count[Entries];
     int f_walk_count[Entries];
     bit f_trim_skipped;
+    int f_accepted;
+    int f_declined;
+    bit f_bypass_applied;
+    bit f_bypass_alloc;
 
     // STIMULUS STATE
     longint unsigned rng;
@@ -255,6 +263,12 @@ module rmr_share_buffer_tb;
     int full_cycles;
     int releases;
     int retires;
+    int partial_applies;
+    int bypass_allocs;
+    int bypass_shares;
+    int bypass_held;  // trim waits for a retire on a bypass entry
+    int early_trims;  // trim with retired at zero on an entry no bypass shared
+    int bypass_frees;
 
     function automatic int draw(int bound);
       rng = rng ^ (rng << 13);
@@ -298,13 +312,13 @@ module rmr_share_buffer_tb;
         m_com[e]    = 0;
         m_ret[e]    = 0;
         m_bias[e]   = 0;
+        m_bypass[e] = 1'b0;
         for (int s = 0; s < Snapshots; s++) begin
           m_snap_valid[s][e]  = 1'b0;
           m_snap_stored[s][e] = 0;
         end
       end
       m_free = Entries;
-      m_lag = 0;
       recovery_left = 0;
       phase_left = 0;
     endfunction
@@ -332,6 +346,7 @@ module rmr_share_buffer_tb;
         n_com[e] = m_com[e];
         n_ret[e] = m_ret[e];
         n_bias[e] = m_bias[e];
+        n_bypass[e] = m_bypass[e];
         walk_count[e] = 0;
         share_count[e] = 0;
         young_count[e] = 0;
@@ -346,6 +361,10 @@ module rmr_share_buffer_tb;
 
       // Shares, with declines
       distinct = 0;
+      f_accepted = 0;
+      f_declined = 0;
+      f_bypass_applied = 1'b0;
+      f_bypass_alloc = 1'b0;
       for (int i = 0; i < W; i++) begin
         x_decline[i] = 1'b0;
         x_saturated[i] = 1'b0;
@@ -373,19 +392,30 @@ module rmr_share_buffer_tb;
             saturated = m_ref[entry] + rank > Limit;
             x_limit[i] = m_ref[entry] == Limit;
             named[entry] = 1'b1;
-            if (share_apply) share_count[entry]++;
-            if (share_apply && i > int'(snap_slot)) young_count[entry]++;
           end else begin
             if (first == i) begin
               distinct++;
               order[i] = distinct;
-              alloc_port.push_back(i);
+              if (order[i] <= m_free) alloc_port.push_back(i);
             end
-            full = order[first] > m_free - m_lag;
+            full = order[first] > m_free;
             saturated = rank > Limit;
           end
           x_decline[i]   = full || saturated;
           x_saturated[i] = !full && saturated;
+          // Only the accepted shares of a completing group take effect
+          if (share_apply && !x_decline[i]) begin
+            f_accepted++;
+            if (entry >= 0) begin
+              share_count[entry]++;
+              if (i > int'(snap_slot)) young_count[entry]++;
+              if (share_bypass[i]) begin
+                n_bypass[entry]  = 1'b1;
+                f_bypass_applied = 1'b1;
+              end
+            end
+          end
+          if (x_decline[i]) f_declined++;
         end
       end
 
@@ -446,7 +476,8 @@ module rmr_share_buffer_tb;
       x_trim = 1'b0;
       f_trim_skipped = 1'b0;
       for (int e = 0; e < Entries; e++) begin
-        x_trimmed[e] = trim_allowed && m_valid[e] && m_com[e] >= 1 && (!Zombies || m_ret[e] >= 1);
+        x_trimmed[e] = trim_allowed && m_valid[e] && m_com[e] >= 1
+            && (!Zombies || !m_bypass[e] || m_ret[e] >= 1);
         x_trim |= x_trimmed[e];
         if (x_trimmed[e] && named[e]) f_trim_skipped = 1'b1;
       end
@@ -465,7 +496,8 @@ module rmr_share_buffer_tb;
           end
           r = r - walk_count[e] + share_count[e] - int'(trimmed);
           c = m_com[e] + commit_count[e] - int'(trimmed);
-          if (trimmed && Zombies) n_ret[e] = n_ret[e] - 1;
+          // Retired never goes below zero; only an entry no bypass shared trims at zero.
+          if (trimmed && Zombies && m_ret[e] >= 1) n_ret[e] = n_ret[e] - 1;
           n_bias[e] = wrap(m_bias[e] + int'(trimmed));
           if (m_ref[e] == Limit && r != Limit && (restore || walk_count[e] > 0 || trimmed)) begin
             x_hint_clear = 1'b1;
@@ -480,6 +512,7 @@ module rmr_share_buffer_tb;
             n_valid[e]  = 1'b0;
             n_zombie[e] = 1'b1;
           end
+          if (!n_valid[e]) n_bypass[e] = 1'b0;
         end
       end
 
@@ -496,22 +529,19 @@ module rmr_share_buffer_tb;
           entry = free_list[k];
           if (entry >= Entries) fail("allocation past the last entry");
           size = 0;
+          n_bypass[entry] = 1'b0;
           for (int j = port; j < W; j++) begin
-            if (share_valid[j] && tag_of(
+            if (share_valid[j] && !x_decline[j] && tag_of(
                     share_fp[j], share_preg[j]
                 ) == tag_of(
                     share_fp[port], share_preg[port]
                 )) begin
               size++;
-            end
-          end
-          for (int j = port; j < W; j++) begin
-            if (j > int'(snap_slot) && share_valid[j] && tag_of(
-                    share_fp[j], share_preg[j]
-                ) == tag_of(
-                    share_fp[port], share_preg[port]
-                )) begin
-              young_count[entry]++;
+              if (j > int'(snap_slot)) young_count[entry]++;
+              if (share_bypass[j]) begin
+                n_bypass[entry] = 1'b1;
+                f_bypass_alloc  = 1'b1;
+              end
             end
           end
           n_valid[entry] = 1'b1;
@@ -545,10 +575,8 @@ module rmr_share_buffer_tb;
       end
 
       n_free = 0;
-      n_lag = 0;
       for (int e = 0; e < Entries; e++) begin
         if (!n_valid[e] && !n_zombie[e]) n_free++;
-        if (restore && m_valid[e] && !n_valid[e] && !n_zombie[e] && commit_count[e] == 0) n_lag++;
       end
 
       for (int e = 0; e < Entries; e++) begin
@@ -568,13 +596,13 @@ module rmr_share_buffer_tb;
         m_com[e] = n_com[e];
         m_ret[e] = n_ret[e];
         m_bias[e] = n_bias[e];
+        m_bypass[e] = n_bypass[e];
         for (int s = 0; s < Snapshots; s++) begin
           m_snap_valid[s][e]  = n_snap_valid[s][e];
           m_snap_stored[s][e] = n_snap_stored[s][e];
         end
       end
       m_free = n_free;
-      m_lag  = n_lag;
     endfunction
 
     // A cycle the protocol allows: every live entry keeps retired at or below referenced, and a
@@ -596,8 +624,8 @@ module rmr_share_buffer_tb;
       if (int'(used_count) != Entries - m_free) begin
         fail($sformatf("used_o %0d, expected %0d", used_count, Entries - m_free));
       end
-      if (int'(free_entries) != m_free - m_lag) begin
-        fail($sformatf("free_entries_o %0d, expected %0d", free_entries, m_free - m_lag));
+      if (int'(free_entries) != m_free) begin
+        fail($sformatf("free_entries_o %0d, expected %0d", free_entries, m_free));
       end
       for (int e = 0; e < Entries; e++) begin
         if (probe_valid[e] !== m_valid[e] || probe_zombie[e] !== m_zombie[e]) begin
@@ -609,6 +637,10 @@ module rmr_share_buffer_tb;
                m_valid[e],
                m_zombie[e]
                ));
+        end
+        if (probe_bypass[e] !== (Zombies && m_bypass[e])) begin
+          fail($sformatf("entry %0d bypass bit %b, expected %b", e, probe_bypass[e],
+                         Zombies && m_bypass[e]));
         end
         if ((m_valid[e] || m_zombie[e]) && int'(probe_tag[e]) != m_tag[e]) begin
           fail($sformatf("entry %0d tag %0h, expected %0h", e, probe_tag[e], m_tag[e]));
@@ -696,6 +728,7 @@ module rmr_share_buffer_tb;
       share_fp      = '0;
       share_preg    = '0;
       share_new     = '0;
+      share_bypass  = '0;
       share_apply   = 1'b0;
       unshare_valid = '0;
       unshare_fp    = '0;
@@ -719,6 +752,7 @@ module rmr_share_buffer_tb;
     function automatic void drive_noise();
       share_valid   = W'(draw(1 << W));
       share_new     = W'(draw(1 << W));
+      share_bypass  = W'(draw(1 << W));
       share_apply   = 1'(draw(2));
       unshare_valid = W'(draw(1 << W));
       commit_valid  = W'(draw(1 << W));
@@ -847,6 +881,13 @@ module rmr_share_buffer_tb;
         news.push_back(is_new);
         set_share(port, tag, is_new);
       end
+      // At most one share of a group is the bypassed load, in builds with bypass
+      if (Zombies && share_valid != '0 && chance(40)) begin
+        int port;
+        port = draw(W);
+        while (!share_valid[port]) port = (port + 1) % W;
+        share_bypass[port] = 1'b1;
+      end
     endfunction
 
     // Commits name live mappings only: at most referenced + 1 - committed of an entry, and no
@@ -921,8 +962,6 @@ module rmr_share_buffer_tb;
     // One cycle: choose inputs from the model state, keep them legal, and work out the expected
     // outputs and next state.
     function automatic void step();
-      bit declined;
-
       drive_idle();
       if (phase_left == 0) begin
         phase = draw(5);
@@ -972,10 +1011,9 @@ module rmr_share_buffer_tb;
         if (!legal_next()) fail("no legal stimulus found");
       end
 
-      // The group completes only without a decline, and then it may take a snapshot.
-      declined = 1'b0;
-      for (int i = 0; i < W; i++) declined |= x_decline[i];
-      if (!declined && !restore && unshare_valid == '0 && (after_reset || chance(85))) begin
+      // The group completes whatever the declines, and then it may take a snapshot. Declined
+      // shares have no effect.
+      if (!restore && unshare_valid == '0 && (after_reset || chance(85))) begin
         share_apply = share_valid != '0;
         if (chance(30)) begin
           snap_capture = 1'b1;
@@ -1004,7 +1042,11 @@ module rmr_share_buffer_tb;
         // Six commits of one entry carry committed from 2 to 8.
         0: for (int i = 0; i < W; i++) set_share(i, a, 1'b0);
         1: set_share(0, a, 1'b0);
-        2: set_share(3, a, 1'b0);  // declined for saturation
+        2: begin
+          // One share declined for saturation beside an accepted allocation
+          set_share(3, a, 1'b0);
+          set_share(4, b, 1'b0);
+        end
         3: begin
           set_commit(1, a);
           set_commit(4, a);
@@ -1018,14 +1060,14 @@ module rmr_share_buffer_tb;
           snap_capture = 1'b1;
           snap_id = '0;
         end
-        8: set_share(1, b, 1'b0);
+        8: set_share(1, pool_tag[2], 1'b0);
         9: begin
           restore = 1'b1;
           recovering = 1'b1;
         end
         default: ;
       endcase
-      share_apply = (share_valid != '0) && index != 2;
+      share_apply = share_valid != '0;
       model_eval();
     endfunction
 
@@ -1052,6 +1094,9 @@ module rmr_share_buffer_tb;
           end
         end
         if (after_reset) first_cycle_shares++;
+        if (f_accepted > 0 && f_declined > 0) partial_applies++;
+        if (f_bypass_alloc) bypass_allocs++;
+        if (f_bypass_applied) bypass_shares++;
       end
       for (int i = 0; i < W; i++) begin
         if (x_decline[i] && x_saturated[i]) declines_saturated++;
@@ -1077,6 +1122,12 @@ module rmr_share_buffer_tb;
             restore_wrapped++;
           end
         end
+        if (Zombies && m_valid[e] && m_bypass[e] && m_com[e] >= 1 && m_ret[e] == 0 && !restore
+            && !recovering) begin
+          bypass_held++;
+        end
+        if (Zombies && x_trimmed[e] && m_ret[e] == 0) early_trims++;
+        if (m_bypass[e] && !n_valid[e]) bypass_frees++;
         if (x_trimmed[e]) begin
           trims++;
           if (!n_valid[e]) trim_frees++;
@@ -1112,6 +1163,10 @@ module rmr_share_buffer_tb;
                g, declines_saturated, declines_full, full_cycles, zombies_taken);
       $display("env %0d: %0d hint clears, %0d releases, %0d retires", g, hint_clears, releases,
                retires);
+      $display("env %0d: %0d partial applies, %0d bypass allocations, %0d bypass shares", g,
+               partial_applies, bypass_allocs, bypass_shares);
+      $display("env %0d: %0d trims held by the bypass bit, %0d early trims, %0d bypass frees", g,
+               bypass_held, early_trims, bypass_frees);
       require(resets >= 3 ? 1 : 0, "three resets");
       require(first_cycle_shares >= 2 ? 1 : 0, "shares applied in the first cycle after reset");
       require(grouped_allocations, "a group of shares allocating one entry");
@@ -1134,6 +1189,14 @@ module rmr_share_buffer_tb;
       require(bias_wraps, "a bias wrapping past the limit");
       require(hint_clears, "hint_clear_o");
       require(full_cycles, "a full buffer");
+      require(partial_applies, "a group completing with accepted and declined shares");
+      if (Zombies) begin
+        require(bypass_allocs, "a bypass share allocating an entry");
+        require(bypass_shares, "a bypass share on a matched entry");
+        require(bypass_held, "a bypass entry held from trim for want of a retire");
+        require(early_trims, "a trim with retired at zero on an entry no bypass shared");
+        require(bypass_frees, "an entry with the bypass bit freed");
+      end
       if (W == 6) require(commit_all_lanes_one_entry, "six commit lanes on one entry");
       if (Zombies) begin
         require(restore_zombies, "a restore that makes a zombie");
@@ -1179,6 +1242,12 @@ module rmr_share_buffer_tb;
       full_cycles = 0;
       releases = 0;
       retires = 0;
+      partial_applies = 0;
+      bypass_allocs = 0;
+      bypass_shares = 0;
+      bypass_held = 0;
+      early_trims = 0;
+      bypass_frees = 0;
       x_zombie_entry = -1;
       directed_step = Directed ? 0 : -1;
       drive_idle();
