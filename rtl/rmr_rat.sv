@@ -433,19 +433,6 @@ module rmr_rat
       .event_o            (event_o)
   );
 
-  // PORTS AHEAD OF THE BUFFER, LIST AND MAP CHANGES
-  // The map table has no shared hint yet, so every root counts as needing an
-  // entry. The lists take the whole pop count, declines included. The buffer
-  // still applies every offer and tags a new entry with the offered register.
-  logic [CountBits-1:0] int_pop_total;
-  logic [CountBits-1:0] fp_pop_total;
-  logic                 pending_unused;
-
-  assign map_read_shared = '0;
-  assign int_pop_total   = int_pops + int_pop_extra;
-  assign fp_pop_total    = fp_pops + fp_pop_extra;
-  assign pending_unused  = ^{map_write_shared, share_bypass, share_tag};
-
   // MAPPINGS
   rmr_map_table #(
       .Cfg(Cfg)
@@ -456,6 +443,7 @@ module rmr_rat
       .read_arch_i   (map_read_arch),
       .read_preg_o   (map_read_preg),
       .read_hint_o   (map_read_hint),
+      .read_shared_o (map_read_shared),
       .hint_set_valid_i(hint_set_valid),
       .hint_set_fp_i (hint_set_fp),
       .hint_set_arch_i(hint_set_arch),
@@ -464,6 +452,7 @@ module rmr_rat
       .write_fp_i    (map_write_fp),
       .write_arch_i  (map_write_arch),
       .write_preg_i  (map_write_preg),
+      .write_shared_i(map_write_shared),
       .snap_capture_i(snap_capture),
       .snap_id_i     (snap_capture_id),
       .snap_slot_i   (snap_capture_slot),
@@ -489,7 +478,8 @@ module rmr_rat
       .rst_ni         (rst_ni),
       .window_o       (int_window),
       .window_count_o (int_window_count),
-      .pop_count_i    (int_pop_total),
+      .pop_count_i    (int_pops),
+      .pop_extra_i    (int_pop_extra),
       .pop_i          (pop),
       .snap_capture_i (snap_capture),
       .snap_id_i      (snap_capture_id),
@@ -514,7 +504,8 @@ module rmr_rat
       .rst_ni         (rst_ni),
       .window_o       (fp_window),
       .window_count_o (fp_window_count),
-      .pop_count_i    (fp_pop_total),
+      .pop_count_i    (fp_pops),
+      .pop_extra_i    (fp_pop_extra),
       .pop_i          (pop),
       .snap_capture_i (snap_capture),
       .snap_id_i      (snap_capture_id),
@@ -709,6 +700,7 @@ module rmr_rat
         .share_fp_i       (share_fp),
         .share_preg_i     (share_preg),
         .share_new_i      (share_new),
+        .share_bypass_i   (share_bypass),
         .share_decline_o  (share_decline),
         .share_saturated_o(share_saturated),
         .share_limit_o    (share_limit),
@@ -741,7 +733,7 @@ module rmr_rat
   end else begin : gen_no_share
     logic share_unused;  // requests that no buffer takes
 
-    assign share_unused = ^{share_valid, share_fp, share_preg, share_new, share_apply,
+    assign share_unused = ^{share_valid, share_fp, share_preg, share_new, share_bypass, share_apply,
                             unshare_valid, unshare_fp, unshare_preg, share_commit_valid,
                             share_commit_fp, share_commit_preg, share_retire_valid,
                             share_retire_fp, share_retire_preg, zombie_taken};
