@@ -21,20 +21,19 @@ Checks not built or outside CI
 Targets missed
 --------------
 
-- Move target. ``replay_moves`` eliminates 64.7% of the eligible moves of
-  ``moves.S`` in the default build and 71.8% in the move-elimination build,
-  against at least 90% (``make test``). The program keeps more registers
-  shared at once than the 32 entries hold (a nine-way fan-out and
-  long-lived sources), so most misses are pre-declines for a full buffer.
-  The default build also trims only entries with a retired sharer, and one
-  sharer is retired per commit (design review SH-6).
-- Six µops a cycle on a loop whose move source is never rewritten (design
-  review DR-8). ``throughput_move_loop`` renames 5.53 µops a cycle and the
-  directed test ``share_loop_source_never_rewritten`` 5.32. With 3-bit
-  counters and commit several groups behind rename, the entry returns to
-  the limit after each trim, and every decline costs a replay cycle.
-  ``replay_move_loop`` eliminates 656 of its moves against the 1,200 the
-  harness asks. The ALU and branch stream still renames 6.000 µops a cycle.
+- Move target. ``replay_moves`` eliminates 88.69% of the eligible moves of
+  ``moves.S`` (10,909 of 12,300) in both the default and the
+  move-elimination build, against at least 90% (``make test``). Of the
+  1,391 moves not eliminated, 1,174 meet the counter limit and 217 are
+  pre-declined on the free-entry count. The program keeps many registers
+  shared at once (a nine-way fan-out and long-lived sources).
+- ``replay_move_loop`` eliminates 648 moves of the move loop against the
+  1,200 that the test asks, and every miss meets the counter limit. The
+  loop's move source is never rewritten, and with 3-bit counters and commit
+  several groups behind rename the entry returns to the limit after each
+  trim. A decline costs no cycle, so the rename rate is not affected:
+  ``throughput_move_loop`` renames 6.000 µops a cycle with 1,369 moves
+  eliminated, in both builds with move elimination.
 - Area ratio. The default build (move elimination and bypass) is 1.435
   times the plain build in ``make synth`` (19,115 against 13,321 µm²),
   against at most 1.2. The architecture's area budget splits the 2,660 µm²
@@ -80,9 +79,12 @@ Weaknesses
   train a false distance (BY-10). The predictor's dropped-store barrier is
   never retired, so once it is about 1,024 rows old it can block training
   of short distances until the next dropped store.
-- A bypass that fails the flight test in R2 is still offered to the buffer
-  in that cycle, off the decline path for timing, so it can take a free
-  entry from a younger move of the group, which is then declined too.
+- The directed test ``bypass_replay_commit_in_flight`` fails its cover
+  condition: a load group declined in the cycle in which the commit of its
+  producer's row is accepted, or the one after. The test sends the store
+  and load groups back to back, and without a replay cycle the load group
+  completes before the store's row can commit. The test needs a gap
+  between the two groups to reach the case again.
 - Which loads are bypassed is taken from the block and checked against the
   rules, not predicted: the model does not hold the predictor's tables.
   The predictor is checked cycle by cycle against its own model only in
@@ -98,9 +100,9 @@ Weaknesses
   edits only the text of an elaboration check) but no row lies in the
   bypass path of the pipeline or the training request of commit, which
   were written after the rows were drawn.
-- ``rmr_rename_pipe.sv`` holds about 690 lines of logic before its
+- ``rmr_rename_pipe.sv`` holds about 660 lines of logic before its
   assertions, past the house limit of about 600, although the bypass, the
-  replay form, the dispatch register and the events already sit in modules
+  R2 assignment, the dispatch register and the events already sit in modules
   of their own.
 - The model does not check the ``stall_*`` events or ``byp_mismatch``, and
   does not check the free and row counts during a recovery, where the

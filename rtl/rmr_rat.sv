@@ -204,135 +204,135 @@ module rmr_rat
   } train_req_t;
 
   // NETS
-  decode_req_t                                    r1_group;
-  dec_slot_t   [            W-1:0]                r1_dec;
+  decode_req_t                                     r1_group;
+  dec_slot_t   [             W-1:0]                r1_dec;
 
-  logic        [        Ports-1:0]                map_read_fp;
-  logic        [        Ports-1:0][ ArchBits-1:0] map_read_arch;
-  logic        [        Ports-1:0][ PregBits-1:0] map_read_preg;
-  logic        [        Ports-1:0]                map_read_hint;
-  logic        [        Ports-1:0]                map_read_shared;
-  logic        [            W-1:0]                hint_set_valid;
-  logic        [            W-1:0]                hint_set_fp;
-  logic        [            W-1:0][ ArchBits-1:0] hint_set_arch;
-  logic                                           hint_clear;
-  logic        [            W-1:0]                map_write_valid;
-  logic        [            W-1:0]                map_write_fp;
-  logic        [            W-1:0][ ArchBits-1:0] map_write_arch;
-  logic        [            W-1:0][ PregBits-1:0] map_write_preg;
-  logic        [            W-1:0]                map_write_shared;
-  logic        [      IntArch-1:0][ PregBits-1:0] commit_int_map;
-  logic        [       FpArch-1:0][ PregBits-1:0] commit_fp_map;
+  logic        [         Ports-1:0]                map_read_fp;
+  logic        [         Ports-1:0][ ArchBits-1:0] map_read_arch;
+  logic        [         Ports-1:0][ PregBits-1:0] map_read_preg;
+  logic        [         Ports-1:0]                map_read_hint;
+  logic        [         Ports-1:0]                map_read_shared;
+  logic        [             W-1:0]                hint_set_valid;
+  logic        [             W-1:0]                hint_set_fp;
+  logic        [             W-1:0][ ArchBits-1:0] hint_set_arch;
+  logic                                            hint_clear;
+  logic        [             W-1:0]                map_write_valid;
+  logic        [             W-1:0]                map_write_fp;
+  logic        [             W-1:0][ ArchBits-1:0] map_write_arch;
+  logic        [             W-1:0][ PregBits-1:0] map_write_preg;
+  logic        [             W-1:0]                map_write_shared;
+  logic        [       IntArch-1:0][ PregBits-1:0] commit_int_map;
+  logic        [        FpArch-1:0][ PregBits-1:0] commit_fp_map;
 
-  logic        [            W-1:0][ PregBits-1:0] int_window;
-  logic        [    CountBits-1:0]                int_window_count;
-  logic                                           pop;
-  logic        [    CountBits-1:0]                int_pops;
-  logic        [    CountBits-1:0]                int_pop_extra;
-  logic        [    CountBits-1:0]                int_snap_pops;
-  logic        [FreeCountBits-1:0]                int_free_count;
-  logic        [            W-1:0][ PregBits-1:0] fp_window;
-  logic        [    CountBits-1:0]                fp_window_count;
-  logic        [    CountBits-1:0]                fp_pops;
-  logic        [    CountBits-1:0]                fp_pop_extra;
-  logic        [    CountBits-1:0]                fp_snap_pops;
-  logic        [FreeCountBits-1:0]                fp_free_count;
+  logic        [             W-1:0][ PregBits-1:0] int_window;
+  logic        [     CountBits-1:0]                int_window_count;
+  logic                                            pop;
+  logic        [     CountBits-1:0]                int_pops;
+  logic        [     CountBits-1:0]                int_pop_extra;
+  logic        [     CountBits-1:0]                int_snap_pops;
+  logic        [ FreeCountBits-1:0]                int_free_count;
+  logic        [             W-1:0][ PregBits-1:0] fp_window;
+  logic        [     CountBits-1:0]                fp_window_count;
+  logic        [     CountBits-1:0]                fp_pops;
+  logic        [     CountBits-1:0]                fp_pop_extra;
+  logic        [     CountBits-1:0]                fp_snap_pops;
+  logic        [ FreeCountBits-1:0]                fp_free_count;
 
-  logic        [            W-1:0]                int_release_valid;
-  logic        [            W-1:0][ PregBits-1:0] int_release_preg;
-  logic        [    CountBits-1:0]                int_commit_pops;
-  logic        [            W-1:0]                fp_release_valid;
-  logic        [            W-1:0][ PregBits-1:0] fp_release_preg;
-  logic        [    CountBits-1:0]                fp_commit_pops;
+  logic        [             W-1:0]                int_release_valid;
+  logic        [             W-1:0][ PregBits-1:0] int_release_preg;
+  logic        [     CountBits-1:0]                int_commit_pops;
+  logic        [             W-1:0]                fp_release_valid;
+  logic        [             W-1:0][ PregBits-1:0] fp_release_preg;
+  logic        [     CountBits-1:0]                fp_commit_pops;
 
-  logic                                           snap_capture;
-  logic        [     SnapBits-1:0]                snap_capture_id;
-  logic        [     SlotBits-1:0]                snap_capture_slot;
-  logic        [Cfg.Snapshots-1:0]                snap_free;
+  logic                                            snap_capture;
+  logic        [      SnapBits-1:0]                snap_capture_id;
+  logic        [      SlotBits-1:0]                snap_capture_slot;
+  logic        [ Cfg.Snapshots-1:0]                snap_free;
 
-  logic                                           log_alloc;
-  logic        [    CountBits-1:0]                log_alloc_len;
-  log_entry_t  [            W-1:0]                log_alloc_entry;
-  logic        [      RowBits-1:0]                tail_row;
-  logic                                           row_avail;
-  logic        [ RowCountBits-1:0]                rows_used;
-  logic        [      RowBits-1:0]                commit_row;
-  logic        [    CountBits-1:0]                commit_slot;
-  logic        [      RowBits-1:0]                c1_row;
-  log_entry_t  [            W-1:0]                c1_entry;
-  logic        [      RowBits-1:0]                walk_row;
-  logic        [      RowBits-1:0]                walk_row_next;
-  log_entry_t  [            W-1:0]                walk_entry;
-  logic        [  Cfg.RobRows-1:0][CountBits-1:0] row_len;
-  logic                                           cut;
-  logic        [      RowBits-1:0]                cut_row;
-  logic        [    CountBits-1:0]                cut_len;
-  logic                                           commit_busy;
+  logic                                            log_alloc;
+  logic        [     CountBits-1:0]                log_alloc_len;
+  log_entry_t  [             W-1:0]                log_alloc_entry;
+  logic        [       RowBits-1:0]                tail_row;
+  logic                                            row_avail;
+  logic        [  RowCountBits-1:0]                rows_used;
+  logic        [       RowBits-1:0]                commit_row;
+  logic        [     CountBits-1:0]                commit_slot;
+  logic        [       RowBits-1:0]                c1_row;
+  log_entry_t  [             W-1:0]                c1_entry;
+  logic        [       RowBits-1:0]                walk_row;
+  logic        [       RowBits-1:0]                walk_row_next;
+  log_entry_t  [             W-1:0]                walk_entry;
+  logic        [   Cfg.RobRows-1:0][CountBits-1:0] row_len;
+  logic                                            cut;
+  logic        [       RowBits-1:0]                cut_row;
+  logic        [     CountBits-1:0]                cut_len;
+  logic                                            commit_busy;
 
-  logic                                           rec_kill;
-  logic                                           rec_busy;
-  logic                                           rec_busy_next;
-  logic                                           rec_restore;
-  logic        [     SnapBits-1:0]                rec_restore_id;
-  logic        [            W-1:0]                undo_valid;
-  logic        [            W-1:0]                undo_fp;
-  logic        [            W-1:0][ ArchBits-1:0] undo_arch;
-  logic        [            W-1:0][ PregBits-1:0] undo_preg;
-  logic        [    CountBits-1:0]                int_return;
-  logic        [    CountBits-1:0]                fp_return;
-  logic                                           rec_copy;
-  logic                                           rec_walk_cycle;
-  logic        [            W-1:0]                unshare_valid;
-  logic        [            W-1:0]                unshare_fp;
-  logic        [            W-1:0][ PregBits-1:0] unshare_preg;
-  logic        [  Cfg.RobRows-1:0]                row_share;
+  logic                                            rec_kill;
+  logic                                            rec_busy;
+  logic                                            rec_busy_next;
+  logic                                            rec_restore;
+  logic        [      SnapBits-1:0]                rec_restore_id;
+  logic        [             W-1:0]                undo_valid;
+  logic        [             W-1:0]                undo_fp;
+  logic        [             W-1:0][ ArchBits-1:0] undo_arch;
+  logic        [             W-1:0][ PregBits-1:0] undo_preg;
+  logic        [     CountBits-1:0]                int_return;
+  logic        [     CountBits-1:0]                fp_return;
+  logic                                            rec_copy;
+  logic                                            rec_walk_cycle;
+  logic        [             W-1:0]                unshare_valid;
+  logic        [             W-1:0]                unshare_fp;
+  logic        [             W-1:0][ PregBits-1:0] unshare_preg;
+  logic        [   Cfg.RobRows-1:0]                row_share;
 
-  logic        [            W-1:0]                share_valid;
-  logic        [            W-1:0]                share_fp;
-  logic        [            W-1:0][ PregBits-1:0] share_preg;
-  logic        [            W-1:0]                share_new;
-  logic        [            W-1:0]                share_bypass;
-  logic        [            W-1:0][ PregBits-1:0] share_tag;
-  logic        [            W-1:0]                share_decline;
-  logic        [            W-1:0]                share_saturated;
-  logic        [            W-1:0]                share_limit;
-  logic                                           share_apply;
-  logic        [ShareCountBits-1:0]               share_free_entries;
-  logic        [ShareCountBits-1:0]               share_used;
-  logic                                           trim;
-  logic        [            W-1:0]                share_commit_valid;
-  logic        [            W-1:0]                share_commit_fp;
-  logic        [            W-1:0][ PregBits-1:0] share_commit_preg;
-  logic        [            W-1:0]                share_commit_release;
-  logic                                           share_retire_valid;
-  logic                                           share_retire_fp;
-  logic        [     PregBits-1:0]                share_retire_preg;
-  logic                                           zombie_valid;
-  logic                                           zombie_fp;
-  logic        [     PregBits-1:0]                zombie_preg;
-  logic                                           zombie_taken;
+  logic        [             W-1:0]                share_valid;
+  logic        [             W-1:0]                share_fp;
+  logic        [             W-1:0][ PregBits-1:0] share_preg;
+  logic        [             W-1:0]                share_new;
+  logic        [             W-1:0]                share_bypass;
+  logic        [             W-1:0][ PregBits-1:0] share_tag;
+  logic        [             W-1:0]                share_decline;
+  logic        [             W-1:0]                share_saturated;
+  logic        [             W-1:0]                share_limit;
+  logic                                            share_apply;
+  logic        [ShareCountBits-1:0]                share_free_entries;
+  logic        [ShareCountBits-1:0]                share_used;
+  logic                                            trim;
+  logic        [             W-1:0]                share_commit_valid;
+  logic        [             W-1:0]                share_commit_fp;
+  logic        [             W-1:0][ PregBits-1:0] share_commit_preg;
+  logic        [             W-1:0]                share_commit_release;
+  logic                                            share_retire_valid;
+  logic                                            share_retire_fp;
+  logic        [      PregBits-1:0]                share_retire_preg;
+  logic                                            zombie_valid;
+  logic                                            zombie_fp;
+  logic        [      PregBits-1:0]                zombie_preg;
+  logic                                            zombie_taken;
 
-  logic                                           lookup;
-  logic                                           lookup_first;
-  logic                                           lookup_load;
-  logic        [       Cfg.PcBits-1:0]            lookup_pc;
-  logic        [     Cfg.HistBits-1:0]            lookup_history;
-  logic        [      RowBits-1:0]                r1_row;
-  logic                                           pred_valid;
-  logic                                           pred_confident;
-  pred_info_t                                     pred_info;
-  logic        [      RowBits-1:0]                pred_row;
-  logic        [      RowBits-1:0]                prod_row;
-  log_entry_t  [            W-1:0]                prod_entry;
-  pred_info_t                                     log_alloc_pred;
-  pred_info_t                                     c1_pred;
-  logic        [   Cfg.SeqRowBits-1:0]            commit_seq_row;
-  logic                                           train_valid;
-  train_req_t                                     train_req;
-  logic        [    CountBits-1:0]                commit_train_dropped;
-  logic        [    CountBits-1:0]                pred_train_dropped;
-  logic        [    CountBits-1:0]                train_dropped;
-  logic                                           mismatch;
+  logic                                            lookup;
+  logic                                            lookup_first;
+  logic                                            lookup_load;
+  logic        [    Cfg.PcBits-1:0]                lookup_pc;
+  logic        [  Cfg.HistBits-1:0]                lookup_history;
+  logic        [       RowBits-1:0]                r1_row;
+  logic                                            pred_valid;
+  logic                                            pred_confident;
+  pred_info_t                                      pred_info;
+  logic        [       RowBits-1:0]                pred_row;
+  logic        [       RowBits-1:0]                prod_row;
+  log_entry_t  [             W-1:0]                prod_entry;
+  pred_info_t                                      log_alloc_pred;
+  pred_info_t                                      c1_pred;
+  logic        [Cfg.SeqRowBits-1:0]                commit_seq_row;
+  logic                                            train_valid;
+  train_req_t                                      train_req;
+  logic        [     CountBits-1:0]                commit_train_dropped;
+  logic        [     CountBits-1:0]                pred_train_dropped;
+  logic        [     CountBits-1:0]                train_dropped;
+  logic                                            mismatch;
 
   // FRONT OF THE PIPELINE
   rmr_group_decode #(
@@ -353,118 +353,118 @@ module rmr_rat
       .log_entry_t   (log_entry_t),
       .pred_info_t   (pred_info_t)
   ) u_rename_pipe (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .decode_valid_i     (decode_valid_i),
-      .decode_ready_o     (decode_ready_o),
-      .decode_req_i       (decode_req_i),
-      .dispatch_valid_o   (dispatch_valid_o),
-      .dispatch_ready_i   (dispatch_ready_i),
-      .dispatch_rsp_o     (dispatch_rsp_o),
-      .lookup_o           (lookup),
-      .lookup_first_o     (lookup_first),
-      .lookup_load_o      (lookup_load),
-      .lookup_pc_o        (lookup_pc),
-      .lookup_history_o   (lookup_history),
-      .r1_row_o           (r1_row),
-      .pred_valid_i       (pred_valid),
-      .pred_confident_i   (pred_confident),
-      .pred_info_i        (pred_info),
-      .pred_row_i         (pred_row),
-      .prod_row_o         (prod_row),
-      .prod_entry_i       (prod_entry),
-      .r1_group_o         (r1_group),
-      .r1_dec_i           (r1_dec),
-      .map_read_fp_o      (map_read_fp),
-      .map_read_arch_o    (map_read_arch),
-      .map_read_preg_i    (map_read_preg),
-      .map_read_hint_i    (map_read_hint),
-      .map_read_shared_i  (map_read_shared),
-      .map_write_valid_o  (map_write_valid),
-      .map_write_fp_o     (map_write_fp),
-      .map_write_arch_o   (map_write_arch),
-      .map_write_preg_o   (map_write_preg),
-      .map_write_shared_o (map_write_shared),
-      .hint_set_valid_o   (hint_set_valid),
-      .hint_set_fp_o      (hint_set_fp),
-      .hint_set_arch_o    (hint_set_arch),
-      .share_valid_o      (share_valid),
-      .share_fp_o         (share_fp),
-      .share_preg_o       (share_preg),
-      .share_new_o        (share_new),
-      .share_bypass_o     (share_bypass),
-      .share_tag_o        (share_tag),
-      .share_decline_i    (share_decline),
-      .share_saturated_i  (share_saturated),
-      .share_limit_i      (share_limit),
-      .share_apply_o      (share_apply),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .decode_valid_i      (decode_valid_i),
+      .decode_ready_o      (decode_ready_o),
+      .decode_req_i        (decode_req_i),
+      .dispatch_valid_o    (dispatch_valid_o),
+      .dispatch_ready_i    (dispatch_ready_i),
+      .dispatch_rsp_o      (dispatch_rsp_o),
+      .lookup_o            (lookup),
+      .lookup_first_o      (lookup_first),
+      .lookup_load_o       (lookup_load),
+      .lookup_pc_o         (lookup_pc),
+      .lookup_history_o    (lookup_history),
+      .r1_row_o            (r1_row),
+      .pred_valid_i        (pred_valid),
+      .pred_confident_i    (pred_confident),
+      .pred_info_i         (pred_info),
+      .pred_row_i          (pred_row),
+      .prod_row_o          (prod_row),
+      .prod_entry_i        (prod_entry),
+      .r1_group_o          (r1_group),
+      .r1_dec_i            (r1_dec),
+      .map_read_fp_o       (map_read_fp),
+      .map_read_arch_o     (map_read_arch),
+      .map_read_preg_i     (map_read_preg),
+      .map_read_hint_i     (map_read_hint),
+      .map_read_shared_i   (map_read_shared),
+      .map_write_valid_o   (map_write_valid),
+      .map_write_fp_o      (map_write_fp),
+      .map_write_arch_o    (map_write_arch),
+      .map_write_preg_o    (map_write_preg),
+      .map_write_shared_o  (map_write_shared),
+      .hint_set_valid_o    (hint_set_valid),
+      .hint_set_fp_o       (hint_set_fp),
+      .hint_set_arch_o     (hint_set_arch),
+      .share_valid_o       (share_valid),
+      .share_fp_o          (share_fp),
+      .share_preg_o        (share_preg),
+      .share_new_o         (share_new),
+      .share_bypass_o      (share_bypass),
+      .share_tag_o         (share_tag),
+      .share_decline_i     (share_decline),
+      .share_saturated_i   (share_saturated),
+      .share_limit_i       (share_limit),
+      .share_apply_o       (share_apply),
       .share_free_entries_i(share_free_entries),
-      .trim_i             (trim),
-      .int_window_i       (int_window),
-      .int_window_count_i (int_window_count),
-      .pop_o              (pop),
-      .int_pops_o         (int_pops),
-      .int_pop_extra_o    (int_pop_extra),
-      .int_snap_pops_o    (int_snap_pops),
-      .fp_window_i        (fp_window),
-      .fp_window_count_i  (fp_window_count),
-      .fp_pops_o          (fp_pops),
-      .fp_pop_extra_o     (fp_pop_extra),
-      .fp_snap_pops_o     (fp_snap_pops),
-      .snap_free_i        (snap_free),
-      .snap_capture_o     (snap_capture),
-      .snap_capture_id_o  (snap_capture_id),
-      .snap_capture_slot_o(snap_capture_slot),
-      .log_alloc_o        (log_alloc),
-      .log_alloc_len_o    (log_alloc_len),
-      .log_alloc_entry_o  (log_alloc_entry),
-      .log_alloc_pred_o   (log_alloc_pred),
-      .tail_row_i         (tail_row),
-      .row_avail_i        (row_avail),
-      .commit_row_i       (commit_row),
-      .commit_slot_i      (commit_slot),
-      .row_len_i          (row_len),
-      .kill_i             (rec_kill),
-      .rec_busy_i         (rec_busy),
-      .rec_busy_next_i    (rec_busy_next),
-      .walk_cycle_i       (rec_walk_cycle),
-      .mismatch_i         (mismatch),
-      .train_dropped_i    (train_dropped),
-      .event_o            (event_o)
+      .trim_i              (trim),
+      .int_window_i        (int_window),
+      .int_window_count_i  (int_window_count),
+      .pop_o               (pop),
+      .int_pops_o          (int_pops),
+      .int_pop_extra_o     (int_pop_extra),
+      .int_snap_pops_o     (int_snap_pops),
+      .fp_window_i         (fp_window),
+      .fp_window_count_i   (fp_window_count),
+      .fp_pops_o           (fp_pops),
+      .fp_pop_extra_o      (fp_pop_extra),
+      .fp_snap_pops_o      (fp_snap_pops),
+      .snap_free_i         (snap_free),
+      .snap_capture_o      (snap_capture),
+      .snap_capture_id_o   (snap_capture_id),
+      .snap_capture_slot_o (snap_capture_slot),
+      .log_alloc_o         (log_alloc),
+      .log_alloc_len_o     (log_alloc_len),
+      .log_alloc_entry_o   (log_alloc_entry),
+      .log_alloc_pred_o    (log_alloc_pred),
+      .tail_row_i          (tail_row),
+      .row_avail_i         (row_avail),
+      .commit_row_i        (commit_row),
+      .commit_slot_i       (commit_slot),
+      .row_len_i           (row_len),
+      .kill_i              (rec_kill),
+      .rec_busy_i          (rec_busy),
+      .rec_busy_next_i     (rec_busy_next),
+      .walk_cycle_i        (rec_walk_cycle),
+      .mismatch_i          (mismatch),
+      .train_dropped_i     (train_dropped),
+      .event_o             (event_o)
   );
 
   // MAPPINGS
   rmr_map_table #(
       .Cfg(Cfg)
   ) u_map_table (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .read_fp_i     (map_read_fp),
-      .read_arch_i   (map_read_arch),
-      .read_preg_o   (map_read_preg),
-      .read_hint_o   (map_read_hint),
-      .read_shared_o (map_read_shared),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .read_fp_i       (map_read_fp),
+      .read_arch_i     (map_read_arch),
+      .read_preg_o     (map_read_preg),
+      .read_hint_o     (map_read_hint),
+      .read_shared_o   (map_read_shared),
       .hint_set_valid_i(hint_set_valid),
-      .hint_set_fp_i (hint_set_fp),
-      .hint_set_arch_i(hint_set_arch),
-      .hint_clear_i  (hint_clear),
-      .write_valid_i (map_write_valid),
-      .write_fp_i    (map_write_fp),
-      .write_arch_i  (map_write_arch),
-      .write_preg_i  (map_write_preg),
-      .write_shared_i(map_write_shared),
-      .snap_capture_i(snap_capture),
-      .snap_id_i     (snap_capture_id),
-      .snap_slot_i   (snap_capture_slot),
-      .restore_i     (rec_restore),
-      .restore_id_i  (rec_restore_id),
-      .undo_valid_i  (undo_valid),
-      .undo_fp_i     (undo_fp),
-      .undo_arch_i   (undo_arch),
-      .undo_preg_i   (undo_preg),
-      .copy_i        (rec_copy),
-      .commit_int_i  (commit_int_map),
-      .commit_fp_i   (commit_fp_map)
+      .hint_set_fp_i   (hint_set_fp),
+      .hint_set_arch_i (hint_set_arch),
+      .hint_clear_i    (hint_clear),
+      .write_valid_i   (map_write_valid),
+      .write_fp_i      (map_write_fp),
+      .write_arch_i    (map_write_arch),
+      .write_preg_i    (map_write_preg),
+      .write_shared_i  (map_write_shared),
+      .snap_capture_i  (snap_capture),
+      .snap_id_i       (snap_capture_id),
+      .snap_slot_i     (snap_capture_slot),
+      .restore_i       (rec_restore),
+      .restore_id_i    (rec_restore_id),
+      .undo_valid_i    (undo_valid),
+      .undo_fp_i       (undo_fp),
+      .undo_arch_i     (undo_arch),
+      .undo_preg_i     (undo_preg),
+      .copy_i          (rec_copy),
+      .commit_int_i    (commit_int_map),
+      .commit_fp_i     (commit_fp_map)
   );
 
   // FREE LISTS
@@ -526,33 +526,33 @@ module rmr_rat
       .log_entry_t(log_entry_t),
       .pred_info_t(pred_info_t)
   ) u_rename_log (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .alloc_i       (log_alloc),
-      .alloc_len_i   (log_alloc_len),
-      .alloc_entry_i (log_alloc_entry),
-      .alloc_pred_i  (log_alloc_pred),
-      .tail_row_o    (tail_row),
-      .row_avail_o   (row_avail),
-      .rows_used_o   (rows_used),
-      .commit_i      (commit_valid_i & commit_ready_o),
-      .commit_count_i(commit_req_i.count),
-      .commit_row_o  (commit_row),
-      .commit_slot_o (commit_slot),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_i         (log_alloc),
+      .alloc_len_i     (log_alloc_len),
+      .alloc_entry_i   (log_alloc_entry),
+      .alloc_pred_i    (log_alloc_pred),
+      .tail_row_o      (tail_row),
+      .row_avail_o     (row_avail),
+      .rows_used_o     (rows_used),
+      .commit_i        (commit_valid_i & commit_ready_o),
+      .commit_count_i  (commit_req_i.count),
+      .commit_row_o    (commit_row),
+      .commit_slot_o   (commit_slot),
       .commit_seq_row_o(commit_seq_row),
-      .c1_row_i      (c1_row),
-      .c1_entry_o    (c1_entry),
-      .c1_pred_o     (c1_pred),
-      .prod_row_i    (prod_row),
-      .prod_entry_o  (prod_entry),
-      .walk_row_i    (walk_row),
-      .walk_row_next_i(walk_row_next),
-      .walk_entry_o  (walk_entry),
-      .row_len_o     (row_len),
-      .row_share_o   (row_share),
-      .cut_i         (cut),
-      .cut_row_i     (cut_row),
-      .cut_len_i     (cut_len)
+      .c1_row_i        (c1_row),
+      .c1_entry_o      (c1_entry),
+      .c1_pred_o       (c1_pred),
+      .prod_row_i      (prod_row),
+      .prod_entry_o    (prod_entry),
+      .walk_row_i      (walk_row),
+      .walk_row_next_i (walk_row_next),
+      .walk_entry_o    (walk_entry),
+      .row_len_o       (row_len),
+      .row_share_o     (row_share),
+      .cut_i           (cut),
+      .cut_row_i       (cut_row),
+      .cut_len_i       (cut_len)
   );
 
   // COMMIT
@@ -563,40 +563,40 @@ module rmr_rat
       .pred_info_t (pred_info_t),
       .train_req_t (train_req_t)
   ) u_commit_map (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .commit_valid_i     (commit_valid_i),
-      .commit_ready_o     (commit_ready_o),
-      .commit_req_i       (commit_req_i),
-      .commit_row_i       (commit_row),
-      .commit_slot_i      (commit_slot),
-      .commit_seq_row_i   (commit_seq_row),
-      .c1_row_o           (c1_row),
-      .c1_entry_i         (c1_entry),
-      .c1_pred_i          (c1_pred),
-      .int_release_valid_o(int_release_valid),
-      .int_release_preg_o (int_release_preg),
-      .int_commit_pops_o  (int_commit_pops),
-      .fp_release_valid_o (fp_release_valid),
-      .fp_release_preg_o  (fp_release_preg),
-      .fp_commit_pops_o   (fp_commit_pops),
-      .share_commit_valid_o(share_commit_valid),
-      .share_commit_fp_o  (share_commit_fp),
-      .share_commit_preg_o(share_commit_preg),
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .commit_valid_i        (commit_valid_i),
+      .commit_ready_o        (commit_ready_o),
+      .commit_req_i          (commit_req_i),
+      .commit_row_i          (commit_row),
+      .commit_slot_i         (commit_slot),
+      .commit_seq_row_i      (commit_seq_row),
+      .c1_row_o              (c1_row),
+      .c1_entry_i            (c1_entry),
+      .c1_pred_i             (c1_pred),
+      .int_release_valid_o   (int_release_valid),
+      .int_release_preg_o    (int_release_preg),
+      .int_commit_pops_o     (int_commit_pops),
+      .fp_release_valid_o    (fp_release_valid),
+      .fp_release_preg_o     (fp_release_preg),
+      .fp_commit_pops_o      (fp_commit_pops),
+      .share_commit_valid_o  (share_commit_valid),
+      .share_commit_fp_o     (share_commit_fp),
+      .share_commit_preg_o   (share_commit_preg),
       .share_commit_release_i(share_commit_release),
-      .share_retire_valid_o(share_retire_valid),
-      .share_retire_fp_o  (share_retire_fp),
-      .share_retire_preg_o(share_retire_preg),
-      .zombie_valid_i     (zombie_valid),
-      .zombie_fp_i        (zombie_fp),
-      .zombie_preg_i      (zombie_preg),
-      .zombie_taken_o     (zombie_taken),
-      .int_map_o          (commit_int_map),
-      .fp_map_o           (commit_fp_map),
-      .busy_o             (commit_busy),
-      .train_valid_o      (train_valid),
-      .train_req_o        (train_req),
-      .train_dropped_o    (commit_train_dropped)
+      .share_retire_valid_o  (share_retire_valid),
+      .share_retire_fp_o     (share_retire_fp),
+      .share_retire_preg_o   (share_retire_preg),
+      .zombie_valid_i        (zombie_valid),
+      .zombie_fp_i           (zombie_fp),
+      .zombie_preg_i         (zombie_preg),
+      .zombie_taken_o        (zombie_taken),
+      .int_map_o             (commit_int_map),
+      .fp_map_o              (commit_fp_map),
+      .busy_o                (commit_busy),
+      .train_valid_o         (train_valid),
+      .train_req_o           (train_req),
+      .train_dropped_o       (commit_train_dropped)
   );
 
   // RECOVERY
@@ -681,12 +681,12 @@ module rmr_rat
 
     assign pred_unused = ^{lookup, lookup_first, lookup_load, lookup_pc, lookup_history, r1_row,
                            train_valid, train_req, commit_train_dropped, pred_train_dropped};
-    assign pred_valid         = 1'b0;
-    assign pred_confident     = 1'b0;
-    assign pred_info          = '0;
-    assign pred_row           = '0;
+    assign pred_valid = 1'b0;
+    assign pred_confident = 1'b0;
+    assign pred_info = '0;
+    assign pred_row = '0;
     assign pred_train_dropped = '0;
-    assign train_dropped      = '0;
+    assign train_dropped = '0;
   end
 
   // SHARING
@@ -700,6 +700,7 @@ module rmr_rat
         .share_fp_i       (share_fp),
         .share_preg_i     (share_preg),
         .share_new_i      (share_new),
+        .share_tag_i      (share_tag),
         .share_bypass_i   (share_bypass),
         .share_decline_o  (share_decline),
         .share_saturated_o(share_saturated),
@@ -733,21 +734,22 @@ module rmr_rat
   end else begin : gen_no_share
     logic share_unused;  // requests that no buffer takes
 
-    assign share_unused = ^{share_valid, share_fp, share_preg, share_new, share_bypass, share_apply,
+    assign share_unused = ^{share_valid, share_fp, share_preg, share_new, share_tag, share_bypass,
+                            share_apply,
                             unshare_valid, unshare_fp, unshare_preg, share_commit_valid,
                             share_commit_fp, share_commit_preg, share_retire_valid,
                             share_retire_fp, share_retire_preg, zombie_taken};
-    assign share_decline        = '0;
-    assign share_saturated      = '0;
-    assign share_limit          = '0;
+    assign share_decline = '0;
+    assign share_saturated = '0;
+    assign share_limit = '0;
     assign share_commit_release = '1;
-    assign zombie_valid         = 1'b0;
-    assign zombie_fp            = 1'b0;
-    assign zombie_preg          = '0;
-    assign hint_clear           = 1'b0;
-    assign share_free_entries   = '0;
-    assign share_used           = '0;
-    assign trim                 = 1'b0;
+    assign zombie_valid = 1'b0;
+    assign zombie_fp = 1'b0;
+    assign zombie_preg = '0;
+    assign hint_clear = 1'b0;
+    assign share_free_entries = '0;
+    assign share_used = '0;
+    assign trim = 1'b0;
   end
 
   // STATUS

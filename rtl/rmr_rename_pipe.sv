@@ -555,6 +555,7 @@ module rmr_rename_pipe
       end
       share_made[i] &= ~flight_declined[i];
       share_valid_o[i] = r2_valid_q & share_made[i];
+      share_bypass_o[i] &= share_valid_o[i];
     end
   end
 

@@ -17,6 +17,7 @@ module rmr_share_buffer
     input  logic [W-1:0]               share_fp_i,
     input  logic [W-1:0][PregBits-1:0] share_preg_i,
     input  logic [W-1:0]               share_new_i,        // allocated by the same group, no match
+    input  logic [W-1:0][PregBits-1:0] share_tag_i,        // final register of a share_new offer
     input  logic [W-1:0]               share_bypass_i,     // the bypassed load
     output logic [W-1:0]               share_decline_o,
     output logic [W-1:0]               share_saturated_o,  // decline cause: counter, else no entry
@@ -118,6 +119,7 @@ module rmr_share_buffer
   // rename side. The port takes its tag by the share request, which settles long before the walk
   // valid bits, to keep the walk control off the decline path.
   tag_t     [        W-1:0]              share_tag;
+  tag_t     [        W-1:0]              entry_tag;  // written into a new entry
   tag_t     [        W-1:0]              port_tag;
   logic     [        W-1:0][Entries-1:0] port_hit;
   logic     [        W-1:0][Entries-1:0] share_hit;
@@ -126,6 +128,7 @@ module rmr_share_buffer
   always_comb begin
     for (int i = 0; i < W; i++) begin
       share_tag[i] = {share_fp_i[i], share_preg_i[i]};
+      entry_tag[i] = share_new_i[i] ? {share_fp_i[i], share_tag_i[i]} : share_tag[i];
       port_tag[i]  = share_valid_i[i] ? share_tag[i] : {unshare_fp_i[i], unshare_preg_i[i]};
       for (int e = 0; e < Entries; e++) begin
         port_hit[i][e]  = valid_q[e] && tag_q[e] == port_tag[i];
@@ -243,7 +246,10 @@ module rmr_share_buffer
   // ALLOCATION
   // The k-th new register of the group takes the k-th entry free at the start of the cycle. The
   // order of the free entries comes from registered bits alone and settles beside the matches,
-  // so only the late selects of the new registers run on to the entries. A register declined for
+  // so only the late selects of the new registers run on to the entries. A register allocated by
+  // the group is grouped on its early name, and the entry stores the final one, which a decline
+  // of an older slot can shift. Neither is ever on the list of an entry, so the names differ
+  // only in the stored tag. A register declined for
   // a full buffer finds no free entry at its rank, and shares past the limit are clipped from the
   // count, so an allocation holds the accepted shares alone.
   localparam int unsigned Half = Entries / 2;
@@ -311,7 +317,7 @@ module rmr_share_buffer
       rank_capture[k] = '0;
       for (int j = 0; j < W; j++) begin
         rank_select[k][j] = new_register[j] && alloc_rank[j] == count_t'(k);
-        rank_tag[k] |= share_tag[j] & {TagBits{rank_select[k][j]}};
+        rank_tag[k] |= entry_tag[j] & {TagBits{rank_select[k][j]}};
         rank_count[k] |= clip(group_size[j]) & {CounterBits{rank_select[k][j]}};
         rank_capture[k] |= clip(capture_group_size[j]) & {CounterBits{rank_select[k][j]}};
       end
@@ -750,6 +756,7 @@ module rmr_share_buffer
   logic [Entries-1:0]              retire_tag_match;
   logic                            tag_clash;
   logic                            walk_underflow;
+  logic [Entries-1:0]              retired_wrap;
 
   always_comb begin
     tag_clash      = 1'b0;
@@ -771,6 +778,10 @@ module rmr_share_buffer
       walk_count = count_ones(walk_lanes);
       walk_underflow |= 32'(walk_count) > 32'(restore_i ? restored[e] : referenced_q[e]);
       retire_tag_match[e] = tag_q[e] == {retire_fp_i, retire_preg_i};
+      retired_wrap[e] = Cfg.MemByp && valid_q[e] && !alloc[e]
+          && (32'(retired_q[e]) + 32'(retire_hit[e]) < 32'(trim_select[e] && retired_q[e] != '0)
+          || 32'(retired_q[e]) + 32'(retire_hit[e]) - 32'(trim_select[e] && retired_q[e] != '0)
+          > CounterMax);
       for (int f = e + 1; f < Entries; f++) begin
         tag_clash |= (valid_q[e] || zombie_q[e]) && (valid_q[f] || zombie_q[f])
             && tag_q[e] == tag_q[f];
@@ -795,7 +806,7 @@ module rmr_share_buffer
   end
 
   // Applied shares are counted again from the decline outputs, per entry: those that name it,
-  // or those of its register where the group allocates it.
+  // or those of its register where the group allocates it, found by the early name.
   logic apply_miscount;
 
   always_comb begin
@@ -803,9 +814,16 @@ module rmr_share_buffer
     for (int e = 0; e < Entries; e++) begin
       logic [W-1:0] accepted;
       logic [W-1:0] taken;
+      tag_t         group_tag;
+      group_tag = '0;
+      for (int k = 0; k < W; k++) begin
+        for (int j = 0; j < W; j++) begin
+          group_tag |= share_tag[j] & {TagBits{free_pick[k][e] && rank_select[k][j]}};
+        end
+      end
       for (int i = 0; i < W; i++) begin
         accepted[i] = share_valid_i[i] && !share_decline_o[i]
-            && (alloc[e] ? share_tag[i] == alloc_tag[e] : share_hit[i][e]);
+            && (alloc[e] ? share_tag[i] == group_tag : share_hit[i][e]);
         taken[i] = share_taken[i][e];
       end
       if (alloc[e]) begin
@@ -826,6 +844,10 @@ module rmr_share_buffer
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !valid_q[e] || retired_q[e] <= referenced_q[e])
     else $error("entry %0d has retired above referenced", e);
+
+    a_retired_no_wrap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !retired_wrap[e])
+    else $error("entry %0d wraps its retired count", e);
 
     a_valid_or_zombie :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(valid_q[e] && zombie_q[e]))

@@ -153,39 +153,44 @@ void share_chain_past_saturation(Bench& b) {
   const Group g2 = {{mv(8, 1)}, {mv(9, 1)}, {add(20, 21, 22)}, {mv(25, 20)}};
   const Group g3 = {{mv(10, 1)}, {add(23, 1, 1)}};
   const Group g4 = {{add(24, 2, 3)}, {mv(11, 1)}};
-  const auto d = send_all(b, {g0, g1, g2, g3, g4});
+  const Group g5 = {{mv(26, 1)}};
+  const auto d = send_all(b, {g0, g1, g2, g3, g4, g5});
   settle(b);
   if (b.failed()) return;
   const unsigned p = d[0].out.slot[0].rd.preg;
 
   // Moves 1 to 7 share p, the 8th is declined and takes the list head. The
-  // replay moves the add to the next register, and the move after it must
-  // share that register, not the one its first offer named.
+  // decline moves the add to the next register in the same cycle, and the
+  // move after it must share that register, not the one its offer named.
   for (unsigned i = 0; i < 6; i++) expect_rd(b, d[1], i, true, p);
   expect_rd(b, d[2], 0, true, p);
   b.check(limit == 7, "the counter limit of this build is not 7");
   expect_rd(b, d[2], 1, false, p + 1);
   expect_rd(b, d[2], 2, false, p + 2);
   expect_rd(b, d[2], 3, true, p + 2);
-  std::ostringstream replay;
-  replay << "the declined group was dispatched in cycle " << d[2].cycle << ", expected one cycle late at "
-         << d[1].cycle + 2;
-  b.check(d[2].cycle == d[1].cycle + 2, replay.str());
+  std::ostringstream no_cost;
+  no_cost << "the declined group was dispatched in cycle " << d[2].cycle << ", expected back to back at "
+          << d[1].cycle + 1;
+  b.check(d[2].cycle == d[1].cycle + 1, no_cost.str());
 
   // The group's own shares took p past the limit, so that decline sets no
   // hint. The next move from p finds the entry at the limit and is declined
-  // again, and that hint keeps the one after it off the buffer at no cost.
+  // again, which sets the hint as the group completes. The group behind it
+  // read the map in that same cycle, so its move is declined as well, and
+  // the hint keeps the move of the group after that off the buffer.
   expect_rd(b, d[3], 0, false, p + 3);
   expect_rd(b, d[4], 1, false, p + 6);
+  expect_rd(b, d[5], 0, false, p + 7);
   const unsigned declined = sum_all(b, &Events::decline_saturated);
   std::ostringstream decline;
-  decline << "expected two declines for saturation, seen " << declined << " and " << sum_all(b, &Events::decline_full)
-          << " for a full buffer";
-  b.check(declined == 2 && sum_all(b, &Events::decline_full) == 0, decline.str());
+  decline << "expected three declines for saturation, seen " << declined << " and "
+          << sum_all(b, &Events::decline_full) << " for a full buffer";
+  b.check(declined == 3 && sum_all(b, &Events::decline_full) == 0, decline.str());
   const unsigned hinted = sum_all(b, &Events::predecline_saturated);
   b.check(hinted == 1, "expected one pre-decline by the saturation hint, seen " + std::to_string(hinted));
-  b.check(d[3].cycle == d[2].cycle + 2, "the move from p at the limit was not declined and replayed");
-  b.check(d[4].cycle == d[3].cycle + 1, "the group after the hint was set was not dispatched back to back");
+  b.check(d[3].cycle == d[2].cycle + 1, "the decline of the move from p at the limit cost a cycle");
+  b.check(d[4].cycle == d[3].cycle + 1 && d[5].cycle == d[4].cycle + 1,
+          "the groups after the hint was set were not dispatched back to back");
   b.check(sum_all(b, &Events::move_eliminated) == 8, "expected eight eliminated moves");
   expect_share_used(b, 2, "with p and the add's register shared");
 

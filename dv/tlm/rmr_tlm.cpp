@@ -1126,6 +1126,9 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
           shared.shares++;
           row.shares = true;
           counts.new_entries += share_entry(t, u.cls.rd.fp, root, false);
+          // The elimination of a group never dispatched is a guess, so any of
+          // its moves may be the one the buffer declined.
+          if (!seen) declined_roots.push_back({u.cls.rd.fp, root});
         }
       } else if (u.cls.zero_idiom) {
         u.new_preg = 0;

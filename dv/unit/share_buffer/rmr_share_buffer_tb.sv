@@ -84,6 +84,7 @@ module rmr_share_buffer_tb;
     logic [             W-1:0]               share_fp;
     logic [             W-1:0][PregBits-1:0] share_preg;
     logic [             W-1:0]               share_new;
+    logic [             W-1:0][PregBits-1:0] share_tag;
     logic [             W-1:0]               share_bypass;
     logic [             W-1:0]               share_decline;
     logic [             W-1:0]               share_saturated;
@@ -123,6 +124,7 @@ module rmr_share_buffer_tb;
         .share_fp_i       (share_fp),
         .share_preg_i     (share_preg),
         .share_new_i      (share_new),
+        .share_tag_i      (share_tag),
         .share_bypass_i   (share_bypass),
         .share_decline_o  (share_decline),
         .share_saturated_o(share_saturated),
@@ -269,6 +271,8 @@ module rmr_share_buffer_tb;
     int bypass_held;  // trim waits for a retire on a bypass entry
     int early_trims;  // trim with retired at zero on an entry no bypass shared
     int bypass_frees;
+    int renamed_allocations;  // a new entry stores a final name apart from its early one
+    int capture_past_decline;  // a capture keeps a slot declined at or before the branch
 
     function automatic int draw(int bound);
       rng = rng ^ (rng << 13);
@@ -544,12 +548,14 @@ module rmr_share_buffer_tb;
               end
             end
           end
+          // A register of the group stores its final name, grouped by its early one
           n_valid[entry] = 1'b1;
-          n_tag[entry]   = tag_of(share_fp[port], share_preg[port]);
-          n_ref[entry]   = size;
-          n_com[entry]   = 0;
-          n_ret[entry]   = 0;
-          n_bias[entry]  = 0;
+          n_tag[entry] = share_new[port] ? tag_of(share_fp[port], share_tag[port]) :
+              tag_of(share_fp[port], share_preg[port]);
+          n_ref[entry] = size;
+          n_com[entry] = 0;
+          n_ret[entry] = 0;
+          n_bias[entry] = 0;
         end
       end
 
@@ -639,8 +645,8 @@ module rmr_share_buffer_tb;
                ));
         end
         if (probe_bypass[e] !== (Zombies && m_bypass[e])) begin
-          fail($sformatf("entry %0d bypass bit %b, expected %b", e, probe_bypass[e],
-                         Zombies && m_bypass[e]));
+          fail($sformatf(
+               "entry %0d bypass bit %b, expected %b", e, probe_bypass[e], Zombies && m_bypass[e]));
         end
         if ((m_valid[e] || m_zombie[e]) && int'(probe_tag[e]) != m_tag[e]) begin
           fail($sformatf("entry %0d tag %0h, expected %0h", e, probe_tag[e], m_tag[e]));
@@ -680,6 +686,16 @@ module rmr_share_buffer_tb;
                  m_snap_stored[s][e]
                  ));
           end
+        end
+      end
+    endfunction
+
+    // Reset clears every counter and bypass bit, valid or not
+    function automatic void check_reset_state();
+      for (int e = 0; e < Entries; e++) begin
+        if (probe_ref[e] != '0 || probe_com[e] != '0 || probe_ret[e] != '0 || probe_bias[e] != '0
+            || probe_bypass[e] !== 1'b0) begin
+          fail($sformatf("entry %0d keeps a counter or bypass bit in reset", e));
         end
       end
     endfunction
@@ -728,6 +744,7 @@ module rmr_share_buffer_tb;
       share_fp      = '0;
       share_preg    = '0;
       share_new     = '0;
+      share_tag     = '0;
       share_bypass  = '0;
       share_apply   = 1'b0;
       unshare_valid = '0;
@@ -759,6 +776,7 @@ module rmr_share_buffer_tb;
       for (int i = 0; i < W; i++) begin
         share_fp[i]     = 1'(draw(2));
         share_preg[i]   = PregBits'(draw(1 << PregBits));
+        share_tag[i]    = PregBits'(draw(1 << PregBits));
         unshare_fp[i]   = 1'(draw(2));
         unshare_preg[i] = PregBits'(draw(1 << PregBits));
         commit_fp[i]    = 1'(draw(2));
@@ -781,6 +799,16 @@ module rmr_share_buffer_tb;
       share_fp[port]    = tag[PregBits];
       share_preg[port]  = PregBits'(tag);
       share_new[port]   = is_new;
+      share_tag[port]   = PregBits'(tag);
+    endfunction
+
+    // The final name of a register the group allocates, for every share of it
+    function automatic void set_final(int tag, logic [PregBits-1:0] final_preg);
+      for (int i = 0; i < W; i++) begin
+        if (share_valid[i] && share_new[i] && tag_of(share_fp[i], share_preg[i]) == tag) begin
+          share_tag[i] = final_preg;
+        end
+      end
     endfunction
 
     function automatic void set_unshare(int port, int tag);
@@ -842,6 +870,54 @@ module rmr_share_buffer_tb;
       endcase
     endfunction
 
+    // An older decline moves every later register that the group allocates by one or more places
+    // in the list window, so a final name can be the early name of a younger register of the
+    // group. The final names stay distinct, in one class, and name no entry or zombie.
+    function automatic void choose_finals();
+      int roots [$];
+      int finals[$];
+      for (int i = 0; i < W; i++) begin
+        if (share_valid[i] && share_new[i]) begin
+          int tag;
+          bit seen;
+          tag  = tag_of(share_fp[i], share_preg[i]);
+          seen = 1'b0;
+          for (int r = 0; r < roots.size(); r++) seen |= roots[r] == tag;
+          if (!seen) roots.push_back(tag);
+        end
+      end
+      if (roots.size() == 0 || !chance(60)) return;
+      for (int r = 0; r < roots.size(); r++) begin
+        int final_tag;
+        final_tag = -1;
+        if (r + 1 < roots.size() && roots[r+1][PregBits] == roots[r][PregBits] && chance(70)) begin
+          final_tag = roots[r+1];
+        end else begin
+          for (int tries = 0; tries < 8 && final_tag < 0; tries++) begin
+            int candidate;
+            bit clash;
+            candidate = unused_tag();
+            if (candidate < 0 || candidate[PregBits] != roots[r][PregBits]) continue;
+            clash = share_names(candidate);
+            for (int f = 0; f < finals.size(); f++) clash |= finals[f] == candidate;
+            if (!clash) final_tag = candidate;
+          end
+        end
+        if (final_tag < 0) final_tag = roots[r];
+        finals.push_back(final_tag);
+      end
+      // Names that would meet are left early, which keeps them distinct
+      for (int f = 0; f < finals.size(); f++) begin
+        for (int h = 0; h < f; h++) begin
+          if (finals[h] == finals[f]) return;
+        end
+      end
+      for (int r = 0; r < roots.size(); r++) begin
+        set_final(roots[r], PregBits'(finals[r]));
+        if (finals[r] != roots[r]) renamed_allocations++;
+      end
+    endfunction
+
     function automatic void choose_shares();
       int requests;
       int tags[$];
@@ -881,6 +957,7 @@ module rmr_share_buffer_tb;
         news.push_back(is_new);
         set_share(port, tag, is_new);
       end
+      choose_finals();
       // At most one share of a group is the bypassed load, in builds with bypass
       if (Zombies && share_valid != '0 && chance(40)) begin
         int port;
@@ -1030,6 +1107,7 @@ module rmr_share_buffer_tb;
 
     // DIRECTED CASES
     // Each case is a list of cycles of inputs set by hand and checked against the model.
+    localparam int DirectedCycles = 17;
     int directed_step;
 
     function automatic void directed_cycle(int index);
@@ -1063,6 +1141,39 @@ module rmr_share_buffer_tb;
         8: set_share(1, pool_tag[2], 1'b0);
         9: begin
           restore = 1'b1;
+          recovering = 1'b1;
+        end
+        // An entry at the limit, declined in slot 0 of a group whose branch is in slot 1. The
+        // snapshot keeps the limit and never the declined share. A register the group allocates
+        // in a younger slot stores its final name and is left out of the snapshot.
+        10: for (int i = 0; i < W; i++) set_share(i, pool_tag[3], 1'b0);
+        11: set_share(0, pool_tag[3], 1'b0);
+        12: begin
+          set_share(0, pool_tag[3], 1'b0);
+          set_share(2, pool_tag[5], 1'b1);
+          set_share(3, pool_tag[5], 1'b1);
+          set_final(pool_tag[5], PregBits'(pool_tag[7]));
+          snap_capture = 1'b1;
+          snap_id = SnapBits'(1);
+          snap_slot = SlotBits'(1);
+        end
+        13: set_share(4, pool_tag[7], 1'b0);
+        14: begin
+          restore = 1'b1;
+          restore_id = SnapBits'(1);
+          recovering = 1'b1;
+        end
+        // The same with the branch on the declined slot itself, so the snapshot takes no share
+        15: begin
+          set_share(0, pool_tag[3], 1'b0);
+          set_share(1, pool_tag[3], 1'b0);
+          snap_capture = 1'b1;
+          snap_id = SnapBits'(2);
+          snap_slot = '0;
+        end
+        16: begin
+          restore = 1'b1;
+          restore_id = SnapBits'(2);
           recovering = 1'b1;
         end
         default: ;
@@ -1135,6 +1246,14 @@ module rmr_share_buffer_tb;
         end
       end
       if (snap_capture && committed_free) capture_with_commit_free++;
+      if (snap_capture && share_apply) begin
+        for (int i = 0; i <= int'(snap_slot); i++) begin
+          if (share_valid[i] && x_decline[i]) begin
+            capture_past_decline++;
+            break;
+          end
+        end
+      end
       if (snap_capture && dropped) capture_with_drop++;
       if (restore) restores++;
       if (f_trim_skipped) trim_skips++;
@@ -1190,6 +1309,9 @@ module rmr_share_buffer_tb;
       require(hint_clears, "hint_clear_o");
       require(full_cycles, "a full buffer");
       require(partial_applies, "a group completing with accepted and declined shares");
+      require(renamed_allocations,
+              "a new entry written with a final name apart from its early one");
+      require(capture_past_decline, "a capture that keeps a declined slot");
       if (Zombies) begin
         require(bypass_allocs, "a bypass share allocating an entry");
         require(bypass_shares, "a bypass share on a matched entry");
@@ -1248,6 +1370,8 @@ module rmr_share_buffer_tb;
       bypass_held = 0;
       early_trims = 0;
       bypass_frees = 0;
+      renamed_allocations = 0;
+      capture_past_decline = 0;
       x_zombie_entry = -1;
       directed_step = Directed ? 0 : -1;
       drive_idle();
@@ -1263,6 +1387,7 @@ module rmr_share_buffer_tb;
         if (!rst_n) begin
           model_reset();
           check_state();
+          check_reset_state();
           drive_noise();
           after_reset = 1'b1;
           if (!in_reset) resets++;
@@ -1270,7 +1395,7 @@ module rmr_share_buffer_tb;
         end else begin
           in_reset = 1'b0;
           check_state();
-          if (directed_step >= 0 && directed_step < 10) begin
+          if (directed_step >= 0 && directed_step < DirectedCycles) begin
             directed_cycle(directed_step);
             directed_step++;
           end else begin
