@@ -59,7 +59,9 @@ set_design_rules -same_polarity
 set_reset_inputs [dict get $arg reset]
 read_sdc [dict get $arg sdc]
 
-synthesize
+# The stages lead from the RTL to the netlist and guide the equivalence check.
+# They leave the netlist as it would be without them.
+synthesize -stages $out/stages
 
 # NETLIST AND TOOL REPORTS
 write_netlist $out/netlist.v
