@@ -59,7 +59,7 @@ STARTUP       := $(CASES)/crt0.S $(CASES)/link.ld dv/scripts/check_insns.py
 RUNNER = $(PYTHON) dv/scripts/run_tests.py --out $(OUT) --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
   --unit-seeds "$(UNIT_SEEDS)" --unit-sim "$(SIM_UNIT)" $(if $(ONLY),--only "$(ONLY)")
 
-.PHONY: help lint elab synth programs test mutants mutants-ci mutants-equiv check-tools clean
+.PHONY: help lint elab synth pnr equiv gates programs test mutants mutants-ci mutants-equiv check-tools clean
 .DELETE_ON_ERROR:
 .SECONDARY:
 
@@ -67,6 +67,10 @@ help:
 	@echo "make lint        Verilator -Wall and slang on every build"
 	@echo "make elab        synthesis reads every build: no latch, loop, undriven or multiply driven net"
 	@echo "make synth       full-size synthesis of the default and plain builds, report in $(OUT)/synth"
+	@echo "make pnr         layout of the default build to GDS at both corners, report in $(OUT)/pnr"
+	@echo "make equiv       proof that the synthesized netlist of the default build equals its RTL"
+	@echo "make equiv-routed proof that the routed netlist of make pnr equals its RTL"
+	@echo "make gates       the synthesized netlist of the default build in one directed test and a reset from X"
 	@echo "make programs    test programs and their Spike commit logs in $(OUT)/programs"
 	@echo "make test        unit, directed and harness tests (ONLY=<names> for a subset)"
 	@echo "make coverage    line and branch coverage of the RTL over the plain-build tests, in $(OUT)/coverage"
@@ -119,6 +123,84 @@ $(OUT)/synth/%/figures.tsv: $(wildcard rtl/*.sv rtl/*.f) $(SYN_SDC) $(SYN_GROUPS
 	@rm -rf $(@D) && mkdir -p $(@D)
 	$(call SYN_RUN,rmr_rat,$(BUILD_$*),$(RTL_LIST),$(@D)) > $(@D)/synth.log 2>&1 \
 	  || { tail -20 $(@D)/synth.log; echo "error: synthesis of build $* failed"; exit 1; }
+
+# LAYOUT
+# The stock ASAP7 flow of OpenROAD-flow-scripts takes the synthesized netlist
+# of one build. Variables given to this make are kept from the flow's own.
+PNR_BUILD   := default
+PNR_CONFIG  := pnr/config.mk
+PNR_CORES   ?= 4
+PNR_DIR      = $(OUT)/pnr
+PNR_NETLIST  = $(OUT)/synth/$(PNR_BUILD)/netlist.v
+PNR_FLOW     = MAKEFLAGS= $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
+  NUM_CORES=$(PNR_CORES) $(ROUTER_FLOW_ARGS)
+
+pnr: $(OUT)/synth/$(PNR_BUILD)/figures.tsv | tool-$(ROUTER) tool-yosys tool-klayout
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "error: no OpenROAD-flow-scripts in '$(FLOW_HOME)', set FLOW_HOME"; exit 1; }
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; echo "error: layout of build $(PNR_BUILD) failed"; exit 1; }
+	$(PYTHON) pnr/report.py --flow $(PNR_DIR) --design rmr_rat
+	$(MAKE) --no-print-directory equiv-routed
+
+# EQUIVALENCE
+# A netlist of the layout build is proved equal to its RTL, with the stages of
+# synthesis as hints: the synthesized one by make equiv, the routed one by make
+# equiv-routed, which make pnr runs last. No answer within the budget fails.
+EQ_DIR      = $(OUT)/equiv
+EQ_WALL    ?= 1800
+EQ_CLOCK   := clk_i
+PNR_RESULTS = $(PNR_DIR)/results/asap7/rmr_rat/base
+
+# Proof of one netlist: work folder, netlist
+define eq_prove
+	@rm -rf $(1) && mkdir -p $(1)/ref $(1)/net
+	$(call EQ_REF,rmr_rat,$(BUILD_$(PNR_BUILD)),$(RTL_LIST),$(1)/ref/ref.v) > $(1)/ref/ref.log 2>&1 \
+	  || { tail -20 $(1)/ref/ref.log; echo "error: the RTL reference of build $(PNR_BUILD) failed"; exit 1; }
+	cp $(2) $(1)/net/netlist.v
+	cp -r $(OUT)/synth/$(PNR_BUILD)/stages $(1)/net/stages
+	$(call EQ_JOB_RTL,$(1)/job.yaml,rmr_rat,$(EQ_CLOCK),$(SYN_LIBS),$(EQ_WALL))
+	$(call EQ_RUN,$(1),job.yaml) > $(1)/equiv.log 2>&1 \
+	  || { tail -20 $(1)/equiv.log; echo "error: $(2) is not proved equal to its RTL"; exit 1; }
+	@tail -1 $(1)/equiv.log
+endef
+
+.PHONY: equiv equiv-routed
+
+equiv: $(OUT)/synth/$(PNR_BUILD)/figures.tsv | tool-$(EQ) tool-$(SYN)
+	$(call eq_prove,$(EQ_DIR)/synth,$(PNR_NETLIST))
+
+equiv-routed: $(OUT)/synth/$(PNR_BUILD)/figures.tsv | tool-$(EQ) tool-$(SYN)
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "error: no routed netlist in $(PNR_RESULTS), run make pnr"; exit 1; }
+	$(call eq_prove,$(EQ_DIR)/routed,$(PNR_RESULTS)/6_final.v)
+
+# GATE-LEVEL SIMULATION
+# The synthesized netlist of the layout build runs one directed test against
+# the model, and resets from unknown state with every control output checked.
+GATE_DIR        = $(OUT)/gates
+GATE_TEST      := mixed_random
+GATE_SEED      := 1
+ASAP7_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS     = $(wildcard $(ASAP7_MODEL_DIR)/*RVT*.v) $(ASAP7_MODEL_DIR)/empty.v $(shell cat $(MACRO_LIST))
+GATE_FILES      = rtl/rmr_pkg.sv $(PNR_NETLIST) $(call SIM_LIBRARY,$(GATE_MODELS)) dv/tb/rmr_tb_top.sv
+
+.PHONY: gates
+
+gates: $(GATE_DIR)/rmr_directed | tool-$(SIM)
+	timeout $(TEST_TIMEOUT) $(GATE_DIR)/rmr_directed --test $(GATE_TEST) --build $(PNR_BUILD) --seed $(GATE_SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) > $(GATE_DIR)/directed.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/directed.log; echo "error: the netlist failed $(GATE_TEST)"; exit 1; }
+	@tail -2 $(GATE_DIR)/directed.log
+	timeout $(TEST_TIMEOUT) $(call SIM_GATE,rmr_gate_reset_tb,$(BUILD_$(PNR_BUILD)),$(GATE_FILES) dv/gate/rmr_gate_reset_tb.sv) \
+	  > $(GATE_DIR)/reset.log 2>&1 || { tail -20 $(GATE_DIR)/reset.log; echo "error: the netlist failed the reset from unknown state"; exit 1; }
+	@tail -1 $(GATE_DIR)/reset.log
+
+$(GATE_DIR)/rmr_directed: $(OUT)/synth/$(PNR_BUILD)/figures.tsv dv/tb/rmr_tb_top.sv $(MODEL) $(wildcard dv/directed/*) | tool-$(SIM)
+	@test -d "$(ASAP7_MODEL_DIR)" || { echo "error: no ASAP7 cell models in '$(ASAP7_MODEL_DIR)', set FLOW_HOME"; exit 1; }
+	@rm -f $@ && mkdir -p $(@D)
+	timeout $(BUILD_TIMEOUT) $(SIM_VERILATE) --cc --exe --build -j $(NPROC) -O2 --assert --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  -DRMR_NETLIST $(GATE_FILES) --top-module rmr_tb_top -GBuild=$(BUILD_$(PNR_BUILD)) --Mdir $(@D) \
+	  -CFLAGS "$(TB_CFLAGS) -I$(CURDIR)/dv/directed" -o rmr_directed $(wildcard dv/directed/*.cpp dv/tlm/*.cpp) $(logged)
 
 # SIMULATION MODELS
 # Build output goes to a log, whose end is shown on a failure

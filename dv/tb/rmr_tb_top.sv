@@ -184,6 +184,10 @@ module rmr_tb_top
   status_t            status;
 
   // DEVICE
+  // A synthesized netlist takes no parameters, because its build was fixed in synthesis.
+`ifdef RMR_NETLIST
+  rmr_rat u_rat (
+`else
   rmr_rat #(
     .Cfg           (Cfg),
     .decode_slot_t (decode_slot_t),
@@ -198,6 +202,7 @@ module rmr_tb_top
     .event_t       (event_t),
     .status_t      (status_t)
   ) u_rat (
+`endif
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .decode_valid_i  (decode_valid_i),
