@@ -69,7 +69,7 @@ help:
 	@echo "make synth       full-size synthesis of the default and plain builds, report in $(OUT)/synth"
 	@echo "make programs    test programs and their Spike commit logs in $(OUT)/programs"
 	@echo "make test        unit, directed and harness tests (ONLY=<names> for a subset)"
-	@echo "make coverage    line and branch coverage of the RTL over the plain-build tests, in $(OUT)/coverage"
+	@echo "make coverage    line and branch coverage of the RTL over the tests of the default and plain builds, in $(OUT)/coverage"
 	@echo "make formal      bounded proofs of the register invariants on the formal build, in $(OUT)/formal"
 	@echo "make mutants     every mutant of dv/tests/mutants.rst against its test"
 	@echo "make mutants-ci  the mutants of CI_MUTANTS against their tests"
@@ -178,27 +178,31 @@ test: | tool-verilator tool-$(SIM) tool-$(RISCV_CC) tool-spike tool-dtc
 	@$(RUNNER) run
 
 # COVERAGE
-# Runs every plain-build line of both test lists with Verilator's line and
-# branch points. A figure under the target is reported, not failed.
+# Runs the lines of both test lists that name each build below, with
+# Verilator's line and branch points, and gives one figure per build.
 COV_DIR    := $(OUT)/coverage
 COV_TARGET := 90
+COV_BUILDS := default plain
+# Models with coverage points compile several times slower than without
+COV_BUILD_TIMEOUT ?= 2400
 COV_FLAGS  = --cc --exe --build -j $(NPROC) -O2 --assert --coverage-line --x-assign unique --x-initial unique \
-  -f dv/tb/rmr_tb.f --top-module rmr_tb_top -GBuild=$(BUILD_plain) --Mdir $(@D)
+  -f dv/tb/rmr_tb.f --top-module rmr_tb_top -GBuild=$(BUILD_$*) --Mdir $(@D)
 
 .PHONY: coverage
 
-coverage: $(COV_DIR)/directed/rmr_directed $(COV_DIR)/harness/rmr_harness programs | tool-verilator_coverage
+coverage: $(foreach build,$(COV_BUILDS),$(COV_DIR)/$(build)/directed/rmr_directed $(COV_DIR)/$(build)/harness/rmr_harness) \
+  programs | tool-verilator_coverage
 	$(PYTHON) dv/scripts/coverage.py --out $(OUT) --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --target $(COV_TARGET) \
-	  --directed $(COV_DIR)/directed/rmr_directed --harness $(COV_DIR)/harness/rmr_harness
+	  --builds "$(COV_BUILDS)"
 
-$(COV_DIR)/directed/rmr_directed: $(DESIGN) $(MODEL) $(wildcard dv/directed/*) | tool-verilator
+$(COV_DIR)/%/directed/rmr_directed: $(DESIGN) $(MODEL) $(wildcard dv/directed/*) | tool-verilator
 	@rm -f $@ && mkdir -p $(@D)
-	timeout $(BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(TB_CFLAGS) -I$(CURDIR)/dv/directed" -o rmr_directed \
+	timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(TB_CFLAGS) -I$(CURDIR)/dv/directed" -o rmr_directed \
 	  $(wildcard dv/directed/*.cpp dv/tlm/*.cpp) $(logged)
 
-$(COV_DIR)/harness/rmr_harness: $(DESIGN) $(MODEL) $(wildcard dv/harness/*) | tool-verilator
+$(COV_DIR)/%/harness/rmr_harness: $(DESIGN) $(MODEL) $(wildcard dv/harness/*) | tool-verilator
 	@rm -f $@ && mkdir -p $(@D)
-	timeout $(BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(TB_CFLAGS) -I$(CURDIR)/dv/harness" -o rmr_harness \
+	timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(TB_CFLAGS) -I$(CURDIR)/dv/harness" -o rmr_harness \
 	  $(wildcard dv/harness/*.cpp dv/tlm/*.cpp) $(logged)
 
 mutants:

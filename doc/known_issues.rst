@@ -13,8 +13,15 @@ Checks not built or outside CI
   only, at depths of 9 to 13 cycles from reset, and no proof is by
   induction. Counter saturation and trim need more cycles than these
   depths. It runs outside CI, as does ``make coverage``.
-- ``make coverage`` runs outside CI, on the plain build only, with no
-  cover points of the test plan yet.
+- ``make coverage`` runs outside CI. It measures the default and plain
+  builds only. Left unreached in both are the arm of the free list's
+  pointer distance for two pointers on the same lap (two points), and in
+  the default build one branch of the bypass's load age and the lines of
+  ``log_mem`` in R1. Verilator counts none of that function's lines,
+  although the line that calls it runs in every cycle.
+- The plain build's coverage figure rests on 22 listed exclusions, mostly
+  logic of the features that build leaves out. Without them it is 94.6%
+  of lines and 86.9% of branches (``make coverage``).
 - ``make pnr`` does not exist, so hold timing, routed timing at both
   corners and equivalence of the netlist with the RTL are not checked.
 
@@ -56,7 +63,7 @@ Targets missed
   in place of the rank ripple, landed, and registered counts for both
   outcomes of the group, not landed) did not close it. The plain build
   meets 400 MHz with +235 ps.
-- ``bypass_mismatch_store_reload`` makes 56 bypasses against the 100 that
+- ``bypass_mismatch_store_reload`` makes 65 bypasses against the 100 that
   the test asks. The figure is the test's own estimate, not a requirement.
   With random group cuts the trained distance keeps changing, so fewer
   loads are predicted. The run finds and recovers mismatches as intended.
@@ -96,16 +103,24 @@ Weaknesses
 - The model does not check the ``stall_*`` events or ``byp_mismatch``, and
   does not check the free and row counts during a recovery, where the
   specification leaves them open. Which moves are eliminated is taken from
-  the block and checked against the rules, not predicted.
+  the block and checked against the rules, not predicted. The harness
+  checks the four stall events and ``byp_mismatch`` away from resets and
+  recoveries, and the register stalls only for groups that offer no share.
+  ``stall_recovery`` is not checked.
+- The cover points ``producer_committed`` and ``producer_same_group`` take
+  the producer by address from the harness's own path, so a load predicted
+  from some other producer is counted the same way.
+  ``restore_counts_equal`` is read from the live mappings, because the
+  buffer's counters cannot be seen at the ports. Its stricter form
+  (``restore_counts_equal_early``, a restore before a trim can take the
+  entry) is counted but required by no harness run. The directed test
+  ``share_restore_between_move_and_redefinition`` covers that timing.
 - The snapshot id that the group renamed in the cycle of a recovery takes
   cannot be seen at the ports, so only its ``snap_taken`` and
   ``snap_unavailable`` events are checked.
 - The Verilator waiver for ``SYNCASYNCNET`` on ``rst_ni`` is needed because
   ``disable iff`` counts as a synchronous use. It could hide a real
   synchronous use of the reset.
-- No test reaches the FP register stall (``stall_fp_regs``), because rows
-  run out first on the programs and random paths.
-- Wrong-path groups carry no stores, jumps or CSR instructions.
 - With the pre-decline on the free-entry count, a first offer is never
   declined for a full buffer at the top level, so ``decline_full`` is
   reached only in the sharing buffer's unit testbench.

@@ -35,6 +35,8 @@ Checks in every top-level run
   non-move, everything committed) leaves both lists full and no row in
   flight.
 - A cycle watchdog fails a hang.
+- The stall events and ``byp_mismatch`` against what the harness sees at
+  the ports (harness runs, see Stall and mismatch events).
 
 Directed top-level tests
 ------------------------
@@ -117,7 +119,8 @@ replays of every program, injected mispredicts (checkpointed and walked,
 with wrong-path groups and wrong-path mispredicts that are later
 retargeted), snapshots running out, exceptions with decode and dispatch
 backpressure, bypass-mismatch flushes, register and row pressure, resets in
-mid-traffic, and random paths on the formal build. The programs are in
+mid-traffic, random paths on the formal build, and random paths aimed at
+the FP register stall and at flw and fsw (see Cover points). The programs are in
 ``dv/tests/cases``: ``alu_branch``, ``moves``, ``move_loop``,
 ``move_pressure``, ``store_reload``, ``sort``, ``checksum``, ``dkernel``, and
 four random programs made by ``dv/scripts/gen_random.py``.
@@ -134,6 +137,160 @@ never-rewritten register and from one mapped to p0. ``move_loop.S`` is the
 loop of design review finding DR-8 (``throughput_move_loop`` asks six µops a
 cycle, ``replay_move_loop`` at least 1,200 eliminated moves), and
 ``move_pressure.S`` moves 56 distinct sources a pass to fill the buffer.
+
+Wrong-path groups are made of random instructions of the executed subset:
+ALU and FP µops, moves and zero idioms, branches, loads, stores to a
+scratch area, jal, jalr and CSR µops on ``fflags``, ``frm`` and ``fcsr``.
+They are squashed before they commit, so a wrong-path store never reaches
+memory and a wrong-path CSR µop takes the value zero. Each run counts them
+(``wrong_path_stores``, ``wrong_path_jumps``, ``wrong_path_csrs``).
+
+Stall and mismatch events
+-------------------------
+
+The harness follows every group from decode to dispatch. A group accepted in
+cycle a is in R2 from cycle max(a + 2, u' + 1), where u' is the cycle in
+which the group before it completed renaming, until it completes in the
+cycle before its response first shows. After a reset or a recovery the next
+group starts a new chain. The events of cycle n are read in cycle n + 1.
+
+In every cycle with a group in R2, away from resets and recoveries (no
+recovery accepted or in progress in the cycle or the one before):
+
+- ``stall_row`` is raised exactly when ``rows_used`` is R;
+- ``stall_dispatch`` is raised exactly when the dispatch register is full
+  and not emptied in that cycle;
+- for a group that offers no share (no eligible move in builds with move
+  elimination, no eligible load in builds with bypass), ``stall_int_regs``
+  and ``stall_fp_regs`` are raised exactly when the registers it takes
+  exceed those on the list at the start of the cycle before, less those the
+  group completing then took, and the group completes exactly in the first
+  cycle without a cause.
+
+Groups with shares are left out of the register stalls, because the
+registers they take depend on their declines and because a change to come
+also makes a group wait for one register per share of each class it
+offers. A cycle with no group in R2 raises none of the four. ``byp_mismatch``
+of cycle n is raised exactly when a mismatch flush was accepted in cycle n,
+and never in builds without bypass. Each run prints the cycles checked
+(``stall_cycles_checked``, ``stall_register_cycles_checked``).
+
+Cover points
+------------
+
+The corner cases of the requirements are counted in every harness run from
+the transfers, events and status at the ports and from the harness's own
+models, never from signals inside the block. Each run prints them as
+``count cover_<name>``. A run given ``--cover <names>`` fails when one of
+them stays at zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Counted when
+     - Reached by (``--cover``)
+   * - ``move_chain_saturated``
+     - an eligible move is dispatched whose source register, other than
+       int p0, already has 2\ :sup:`CounterBits` live mappings, so it must
+       be renamed normally
+     - ``exception_moves``, ``mispredict_moves``
+   * - ``restore_counts_equal``
+     - a mispredict of a branch holding a snapshot squashes a redefinition
+       of the source of an eliminated move older than the branch, and the
+       move's register is left with one live mapping, which is the state
+       in which its entry has ``committed`` equal to ``referenced``
+     - ``mispredict_moves``, ``mixed_sort``
+   * - ``restore_counts_equal_early``
+     - as above, with the commit that ended the register's last other
+       mapping accepted at most two cycles before the restore, before a
+       trim can take the entry (counted, not required)
+     - none
+   * - ``ld_after_sw``, ``fld_after_fsw``
+     - an ld (or fld) is dispatched whose last older store to its
+       doubleword on the path was a narrower store of its class
+     - ``width_random_fsw``, ``plain_width_random_fsw``; ``ld_after_sw``
+       also ``bypass_recovery_store_reload``
+   * - ``fsgnj_s_same_source``
+     - fsgnj.s fd, fs, fs is dispatched; the checker fails any such µop
+       with ``move_elim``
+     - ``width_random_fsw``, ``plain_width_random_fsw``
+   * - ``producer_committed``
+     - a load's group raises ``byp_predicted`` and ``byp_declined`` while
+       the load's producer by address (the last older sd or ld of its
+       doubleword, fsd or fld for an fld) has committed
+     - ``bypass_recovery_store_reload``, ``bypass_pressure_store_reload``,
+       ``mixed_sort``
+   * - ``producer_same_group``
+     - a load is bypassed from an older sd or fsd of its own group that is
+       its producer by address, and takes that store's ``rs2`` register
+     - ``bypass_recovery_store_reload``, ``bypass_pressure_store_reload``
+   * - ``exception_buffer_full``
+     - an exception is accepted in a cycle whose ``share_used`` is
+       ``ShareEntries``
+     - ``exception_full_buffer``
+   * - ``stall_fp_regs``
+     - a cycle raises ``stall_fp_regs``
+     - ``stall_fp_random``, ``plain_stall_fp_random``
+
+The producer by address is the harness's own, so a prediction of another
+producer is not told apart. The directed tests that aim at the same corners
+(``share_chain_past_saturation``, ``share_restore_between_move_and_redefinition``,
+``bypass_width_mismatch``, ``share_fsgnj_s_no_move``,
+``bypass_producer_committed``, ``bypass_pairs``,
+``share_exception_buffer_full`` and ``bypass_exception_buffer_full``)
+check their exact timing.
+
+``stall_fp_random`` and ``plain_stall_fp_random`` run random paths made
+mostly of FP arithmetic (``--random-fp 0.95``) with commit held back, so
+that the FP list runs out before the rows do. ``width_random_fsw`` and
+``plain_width_random_fsw`` make half the FP loads and stores of their
+random paths flw and fsw (``--random-fsw 0.5``).
+
+Line and branch coverage
+------------------------
+
+``make coverage`` builds the harness and the directed tests with
+Verilator's line and branch points for the default and plain builds, runs
+every line of both test lists that names each of them, and gives one figure
+per build. A branch point is each arm of an if, a case or a conditional
+operator. A point counts once
+per source line, reached if any instance reached it. A test listed in
+``dv/tests/known_failures.list`` still adds its points, because it ran its
+stimulus to the end. The target is 90% of lines and of branches in each
+figure, and ``make coverage`` fails when a figure is under it. Two parts
+are excluded, each for the reason given:
+
+- the assertion section that ends each unit, which holds checks only;
+- the simulation models of the RAM macros (``rtl/macros``), which
+  synthesis takes from their libraries.
+
+Every other exclusion stands in ``dv/tests/coverage_exclusions.list``
+with its reason and the text of its first line, and ``make coverage``
+fails when that text has moved. They are arms of tests of ``MovElim``,
+``MemByp`` and ``Sharing`` that the build never takes, logic of the
+features that the plain build leaves out, and functions without arguments
+that Verilator folds at elaboration. The summary of each build gives the
+figure with and without them. The points not reached are listed per build
+in ``coverage/<build>/unreached.txt`` of the build folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Lines
+     - Branches
+     - Without the listed exclusions
+   * - default
+     - 99.7% (2,093 of 2,099)
+     - 98.7% (619 of 627)
+     - 99.2%, 97.0%
+   * - plain
+     - 99.9% (1,136 of 1,137)
+     - 99.7% (329 of 330)
+     - 94.6%, 86.9%
+
+These figures were measured by ``make coverage``.
 
 Move elimination
 ----------------

@@ -1,5 +1,6 @@
 #include "rmr_checker.h"
 
+#include <set>
 #include <sstream>
 
 #include "rmr_register_file.h"
@@ -25,6 +26,10 @@ void Checker::reset() {
   const Config& c = options_.config;
   released_ = {};
   zombies_[0] = zombies_[1] = 0;
+  shares_.clear();
+  mapping_ended_.clear();
+  restoring_ = false;
+  candidates_.clear();
   const unsigned arch[2] = {c.int_arch, c.fp_arch};
   const unsigned phys[2] = {c.int_phys, c.fp_phys};
   for (unsigned fp = 0; fp < 2; ++fp) {
@@ -139,7 +144,7 @@ bool Checker::check_bypass(const Uop& uop, uint64_t cycle) {
   const Decoded& d = uop.decoded;
   const DispatchSlot& r = uop.rename;
   const bool ld = d.kind == InsnKind::Load && d.mem_size == 8 && d.mem_signed && d.rd_valid;
-  const bool fld = d.kind == InsnKind::FpLoad;
+  const bool fld = d.kind == InsnKind::FpLoad && d.mem_size == 8;
   if (!ld && !fld) {
     report_.fail(cycle, where(uop) + ": byp_load set on a µop that is no ld with a destination or fld");
     return false;
@@ -200,10 +205,15 @@ void Checker::dispatched(Uop& uop, uint64_t cycle) {
       report_.fail(cycle, where(uop) + ": move from int p0 is not eliminated");
       return;
     }
+    if (c.movelim && (from.fp || from.preg != 0) && live_mappings(from.fp, from.preg) >= (1u << options_.counter_bits)) {
+      ++saturated_moves_;
+    }
   }
   if (r.move_elim) {
     if (!check_move(uop, cycle)) return;
     ++moves_eliminated_;
+    const Operand& from = *source[d.move_source];
+    if (from.fp || from.preg != 0) shares_[{from.fp, from.preg}].push_back({uop.seq, d.src[d.move_source]});
   }
   if (r.byp_load) {
     if (!check_bypass(uop, cycle)) return;
@@ -231,6 +241,7 @@ void Checker::dispatched(Uop& uop, uint64_t cycle) {
       return;
     }
     uop.allocates = true;
+    shares_.erase({r.rd.fp, p});
   }
   if (!d.rd_valid) return;
   const bool tracked = r.rd.fp || r.rd.preg != 0;
@@ -284,6 +295,7 @@ void Checker::committed(const Uop& uop, uint64_t cycle) {
   ++committed_count_[d.rd_fp][mapped];
   if (writer.tracked) --in_flight_[d.rd_fp][mapped];
   if ((d.rd_fp || old != 0) && live_mappings(d.rd_fp, old) == 0) ++released_[d.rd_fp];
+  mapping_ended_[{d.rd_fp, old}] = cycle;
   if (!options_.config.movelim && !options_.config.membyp && (d.rd_fp || mapped != 0) &&
       committed_count_[d.rd_fp][mapped] > 1) {
     report_.fail(cycle, where(uop) + ": " + preg_name(d.rd_fp, mapped) +
@@ -297,9 +309,51 @@ void Checker::squashed(const Uop& uop) {
   if (writers.empty() || writers.back().seq != uop.seq) return;
   const Writer writer = writers.back();
   writers.pop_back();
+
+  // A squashed redefinition of the source of a move older than the branch
+  if (restoring_) {
+    const bool fp = uop.decoded.rd_fp;
+    const unsigned old = mapping(fp, uop.decoded.rd);
+    const auto found = shares_.find({fp, old});
+    if (found != shares_.end()) {
+      for (const Share& share : found->second) {
+        if (share.seq < squash_first_ && share.source == uop.decoded.rd) {
+          candidates_.push_back({fp, old});
+          break;
+        }
+      }
+    }
+  }
   if (!writer.tracked) return;
   --in_flight_[uop.decoded.rd_fp][writer.preg];
   if (uop.rename.byp_load && live_mappings(uop.decoded.rd_fp, writer.preg) == 0) ++zombies_[uop.decoded.rd_fp];
+}
+
+void Checker::begin_squash(uint64_t first_squashed, bool restore, uint64_t cycle) {
+  restoring_ = restore;
+  squash_first_ = first_squashed;
+  squash_cycle_ = cycle;
+  candidates_.clear();
+}
+
+// One live mapping left means committed equals referenced on the entry, if
+// the register still holds one. Trim removes such an entry within a few
+// cycles, so a restore close behind the commit that ended the last other
+// mapping is counted apart.
+void Checker::end_squash() {
+  std::set<std::pair<bool, unsigned>> counted;
+  for (const Candidate& candidate : candidates_) {
+    const std::pair<bool, unsigned> key{candidate.fp, candidate.preg};
+    if (!counted.insert(key).second || live_mappings(candidate.fp, candidate.preg) != 1) continue;
+    ++restores_counts_equal_;
+    const auto ended = mapping_ended_.find(key);
+    if (ended != mapping_ended_.end() && ended->second + 2 >= squash_cycle_) ++restores_counts_equal_early_;
+  }
+  candidates_.clear();
+  restoring_ = false;
+  for (auto& [key, shares] : shares_) {
+    while (!shares.empty() && shares.back().seq >= squash_first_) shares.pop_back();
+  }
 }
 
 unsigned Checker::shared() const {

@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <string>
 #include <utility>
 #include <vector>
@@ -31,6 +32,12 @@ class Checker {
   void committed(const Uop& uop, uint64_t cycle);
   void squashed(const Uop& uop);
 
+  // Brackets the squash of a recovery. A restore to a branch's snapshot is
+  // watched for the corner of a move, the snapshot and a squashed
+  // redefinition of the move's source.
+  void begin_squash(uint64_t first_squashed, bool restore, uint64_t cycle);
+  void end_squash();
+
   // Registers the harness knows to be in use (committed or in-flight mappings).
   unsigned live(bool fp) const;
 
@@ -53,6 +60,12 @@ class Checker {
   uint64_t moves_dispatched() const { return moves_dispatched_; }
   uint64_t moves_eliminated() const { return moves_eliminated_; }
   uint64_t bypasses_dispatched() const { return bypasses_dispatched_; }
+
+  // Corner counts: eligible moves from a register at the counter limit, and
+  // restores that leave a shared register with one live mapping.
+  uint64_t saturated_moves() const { return saturated_moves_; }
+  uint64_t restores_counts_equal() const { return restores_counts_equal_; }
+  uint64_t restores_counts_equal_early() const { return restores_counts_equal_early_; }
 
   // Bounds that hold in every cycle, and equalities when nothing is in motion.
   void check_status(const Status& status, unsigned rows_in_rob, bool quiescent, const unsigned zombies[2],
@@ -92,6 +105,25 @@ class Checker {
   uint64_t moves_eliminated_ = 0;
   uint64_t bypasses_dispatched_ = 0;
   unsigned zombies_[2] = {0, 0};
+
+  // CORNERS
+  struct Share {
+    uint64_t seq;
+    unsigned source;  // architectural source of the move
+  };
+  struct Candidate {
+    bool fp;
+    unsigned preg;
+  };
+  std::map<std::pair<bool, unsigned>, std::vector<Share>> shares_;  // eliminated moves per register
+  std::map<std::pair<bool, unsigned>, uint64_t> mapping_ended_;      // last commit ending a mapping
+  bool restoring_ = false;
+  uint64_t squash_first_ = 0;
+  uint64_t squash_cycle_ = 0;
+  std::vector<Candidate> candidates_;
+  uint64_t saturated_moves_ = 0;
+  uint64_t restores_counts_equal_ = 0;
+  uint64_t restores_counts_equal_early_ = 0;
 };
 
 }  // namespace rmr

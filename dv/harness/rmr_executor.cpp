@@ -350,16 +350,16 @@ Decoded Executor::decode(uint32_t insn) {
       if (funct3 < 4) set_src(d, 0, insn, false);
       break;
     case 0x07:
-      if (funct3 != 3) break;
+      if (funct3 != 3 && funct3 != 2) break;
       d.kind = InsnKind::FpLoad;
-      d.mem_size = 8;
+      d.mem_size = 1u << funct3;
       set_rd(d, insn, true);
       set_src(d, 0, insn, false);
       break;
     case 0x27:
-      if (funct3 != 3) break;
+      if (funct3 != 3 && funct3 != 2) break;
       d.kind = InsnKind::FpStore;
-      d.mem_size = 8;
+      d.mem_size = 1u << funct3;
       set_src(d, 0, insn, false);
       set_src(d, 1, insn, true);
       break;
@@ -457,6 +457,8 @@ ExecResult Executor::execute(const Decoded& d, uint32_t insn, uint64_t pc,
 
 uint64_t Executor::load_value(const Decoded& d, uint64_t raw) {
   if (d.mem_size == 8) return raw;
+  // flw boxes its single in a NaN
+  if (d.kind == InsnKind::FpLoad) return (raw & 0xffffffffull) | 0xffffffff00000000ull;
   const uint64_t mask = (uint64_t{1} << (8 * d.mem_size)) - 1;
   return d.mem_signed ? static_cast<uint64_t>(sign_extend(raw, 8 * d.mem_size)) : raw & mask;
 }

@@ -77,7 +77,11 @@ void FrontEnd::form_group(uint64_t cycle) {
       // WRONG PATH
       uop.pc = wrong_pc_;
       wrong_pc_ += 4;
-      uop.insn = generator_.next(random_, InsnGenerator::Mix{});
+      InsnGenerator::Mix mix;
+      mix.stores = true;
+      mix.jumps = true;
+      mix.csrs = true;
+      uop.insn = generator_.next(random_, mix);
       uop.decoded = Executor::decode(uop.insn);
       if (uop.decoded.branch) {
         if (random_.chance(options_.wrong_mispredict)) uop.mispredict = true;

@@ -32,6 +32,8 @@ class FrontEnd {
   void drive(uint64_t cycle, DutInputs* inputs);
   void accepted();
   bool has_pending() const { return !pending_.empty(); }
+  const std::vector<uint64_t>* oldest_pending() const { return pending_.empty() ? nullptr : &pending_.front(); }
+  const std::vector<uint64_t>* newest_pending() const { return pending_.empty() ? nullptr : &pending_.back(); }
   std::vector<uint64_t> take_dispatched();
   void redirect(const Redirect& target);
 

@@ -34,7 +34,9 @@ Harness::Harness(const Options& options, VerilatedContext* context)
       front_end_(options, uops_, path_, random_, report_),
       rob_(options, uops_, checker_, scheduler_, lsu_, random_, report_),
       dut_(context, options.config),
-      tlm_(options.config) {
+      tlm_(options.config),
+      corners_(options, path_, uops_),
+      event_check_(options, uops_, report_) {
   // Builds without bypass keep the injected mismatch flushes on any load,
   // the only way they reach the mismatch recovery.
   tlm_.allow_any_mismatch_target(!options.config.membyp);
@@ -45,7 +47,7 @@ bool Harness::prepare(std::string* error) {
   if (options_.mode == Options::Mode::Random) {
     Random program_random(options_.seed * 0x9e3779b97f4a7c15ull + 1);
     path_ = RandomProgram::generate(program_random, options_.random_length, options_.config.int_arch,
-                                    options_.config.fp_arch);
+                                    options_.config.fp_arch, options_.random_fp, options_.random_fsw);
   } else {
     if (!elf_.read(options_.elf, error)) return false;
     have_elf_ = true;
@@ -57,6 +59,7 @@ bool Harness::prepare(std::string* error) {
     if (!SpikeLog::read(options_.log, elf_.entry(), tohost, &path_, error)) return false;
   }
   append_drain();
+  corners_.prepare();
   return true;
 }
 
@@ -97,6 +100,9 @@ void Harness::reset_models() {
   front_end_.reset();
   rob_.reset();
   stats_.cancel_recovery();
+  event_check_.reset();
+  shown_valid_ = shown_fire_ = shown_recovery_ = false;
+  committed_at_start_ = 0;
   draining_ = false;
   recovering_ = false;
 }
@@ -289,8 +295,20 @@ void Harness::update(const Cycle& cycle) {
     return;
   }
 
+  // A group first shows at dispatch in the cycle after it completes
+  // renaming, so the events of this cycle are its own.
+  const int64_t committed_before = committed_at_start_;
+  committed_at_start_ = rob_.committed_path();
+  if (cycle.dispatch_valid && (!shown_valid_ || shown_fire_ || shown_recovery_)) {
+    if (const std::vector<uint64_t>* group = front_end_.oldest_pending()) {
+      corners_.completed(*group, cycle.events, committed_before);
+    }
+    event_check_.first_shown(cycle.dispatch, c);
+  }
+
   if (cycle.decode_fire) {
     front_end_.accepted();
+    event_check_.accepted(*front_end_.newest_pending(), c);
     stats_.count("groups_accepted");
     stats_.decode_fire(c);
   }
@@ -299,6 +317,16 @@ void Harness::update(const Cycle& cycle) {
     rob_.dispatch(group, cycle.dispatch, c);
     stats_.count("groups_dispatched");
     stats_.count("uops_dispatched", group.size());
+    if (!report_.failed()) {
+      corners_.dispatched(group);
+      for (uint64_t seq : group) {
+        const Uop& uop = uops_.at(seq);
+        if (uop.path_index >= 0) continue;
+        if (uop.decoded.store()) stats_.count("wrong_path_stores");
+        if (uop.decoded.jump) stats_.count("wrong_path_jumps");
+        if (uop.decoded.kind == InsnKind::Csr) stats_.count("wrong_path_csrs");
+      }
+    }
   }
 
   // RESOLVE, COMMIT, RECOVERY
@@ -319,10 +347,20 @@ void Harness::update(const Cycle& cycle) {
   if (past_.size() > 3) past_.pop_front();
   if (recovery) {
     stats_.recovery_accepted(c, *recovery, cycle.status.recovering);
+    if (recovery->kind == Recovery::Kind::Exception) corners_.exception_accepted(cycle.status);
+    checker_.begin_squash(recovery->first_squashed,
+                          recovery->kind == Recovery::Kind::Mispredict && recovery->checkpointed, c);
     rob_.squash(recovery->first_squashed, c);
+    checker_.end_squash();
     front_end_.redirect(recovery->redirect);
+    event_check_.recovery();
     last_recovery_cycle_ = c;
   }
+  const bool clean = c > release_cycle_ + 1 && !cycle.status.recovering && !recovery;
+  event_check_.cycle(cycle, clean, recovery && recovery->kind == Recovery::Kind::Mismatch);
+  shown_valid_ = cycle.dispatch_valid;
+  shown_fire_ = cycle.dispatch_fire;
+  shown_recovery_ = recovery.has_value();
 
   scheduler_.tick(c);
 }
@@ -423,6 +461,13 @@ int Harness::run() {
   stats_.count("moves_dispatched_eliminated", checker_.moves_eliminated());
   stats_.count("bypasses_dispatched", checker_.bypasses_dispatched());
   stats_.count("mismatches_found", rob_.mismatches_found());
+  stats_.count("stall_cycles_checked", event_check_.cycles_checked());
+  stats_.count("stall_register_cycles_checked", event_check_.register_stalls_checked());
+  corners_.add("move_chain_saturated", checker_.saturated_moves());
+  corners_.add("restore_counts_equal", checker_.restores_counts_equal());
+  corners_.add("restore_counts_equal_early", checker_.restores_counts_equal_early());
+  corners_.add("stall_fp_regs", stats_.value("stall_fp_regs_cycles"));
+  for (const std::string& name : Corners::names()) stats_.count("cover_" + name, corners_.value(name));
   stats_.print(std::cout, options_);
   stats_.print_targets(std::cout, options_);
 

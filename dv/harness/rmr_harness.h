@@ -7,8 +7,10 @@
 #include <string>
 
 #include "rmr_checker.h"
+#include "rmr_corners.h"
 #include "rmr_dut.h"
 #include "rmr_elf.h"
+#include "rmr_event_check.h"
 #include "rmr_front_end.h"
 #include "rmr_lsu.h"
 #include "rmr_memory.h"
@@ -75,6 +77,8 @@ class Harness {
   Stats stats_;
   Dut dut_;
   Tlm tlm_;
+  Corners corners_;
+  EventCheck event_check_;
 
   std::deque<Past> past_;
   uint64_t free_counts_checked_ = 0;
@@ -90,6 +94,12 @@ class Harness {
   bool draining_ = false;           // the whole path has committed
   uint64_t drain_start_ = 0;
   bool done_ = false;
+
+  // The last cycle at dispatch, to find the cycle a group first shows
+  bool shown_valid_ = false;
+  bool shown_fire_ = false;
+  bool shown_recovery_ = false;
+  int64_t committed_at_start_ = 0;   // path entries committed before the last cycle
 };
 
 }  // namespace rmr

@@ -160,13 +160,14 @@ uint32_t InsnGenerator::fp_op(Random& random) const {
   }
 }
 
-uint32_t InsnGenerator::memory_op(Random& random, bool store) const {
-  // ld, lw, lh, lbu, lwu, fld or sd, sw, sh, sb, fsd
+uint32_t InsnGenerator::memory_op(Random& random, bool store, const Mix& mix) const {
+  // ld, lw, lh, lbu, lwu, fld (or flw) or sd, sw, sh, sb, fsd (or fsw)
   static constexpr unsigned kLoadFunct3[] = {3, 2, 1, 4, 6, 3};
   static constexpr unsigned kStoreFunct3[] = {3, 2, 1, 0, 3};
   const unsigned choice = static_cast<unsigned>(random.below(store ? 5 : 6));
   const bool fp = choice == (store ? 4u : 5u);
-  const unsigned funct3 = store ? kStoreFunct3[choice] : kLoadFunct3[choice];
+  unsigned funct3 = store ? kStoreFunct3[choice] : kLoadFunct3[choice];
+  if (fp && mix.fsw > 0 && random.chance(mix.fsw)) funct3 = 2;
   const unsigned size = 1u << (funct3 & 3);
   const bool from_zero = store || random.chance(0.7);
   const unsigned base = from_zero ? 0 : int_reg(random);
@@ -181,7 +182,18 @@ uint32_t InsnGenerator::memory_op(Random& random, bool store) const {
   return i_type(imm, base, funct3, rd, fp ? 0x07 : 0x03);
 }
 
+// csrrs, csrrc or csrrw and their immediate forms on fflags, frm or fcsr
+uint32_t InsnGenerator::csr_op(Random& random) const {
+  static constexpr unsigned kFunct3[] = {1, 2, 3, 5, 6, 7};
+  const unsigned csr = static_cast<unsigned>(random.range(1, 3));
+  const unsigned funct3 = kFunct3[random.below(6)];
+  const unsigned source = funct3 < 4 ? int_reg(random) : static_cast<unsigned>(random.below(32));
+  return i_type(static_cast<int32_t>(csr), source, funct3, int_reg(random), 0x73);
+}
+
 uint32_t InsnGenerator::next(Random& random, const Mix& mix) {
+  if (mix.csrs && random.chance(0.03)) return csr_op(random);
+  if (mix.fp > 0 && random.chance(mix.fp)) return fp_op(random);
   const unsigned roll = static_cast<unsigned>(random.below(100));
   if (roll < 32) return integer_op(random);
   if (roll < 50) return idiom(random);
@@ -191,8 +203,8 @@ uint32_t InsnGenerator::next(Random& random, const Mix& mix) {
     static constexpr unsigned kFunct3[] = {0, 1, 4, 5, 6, 7};
     return b_type(offset, int_reg(random), int_reg(random), kFunct3[random.below(6)]);
   }
-  if (roll < 86) return memory_op(random, false);
-  if (mix.stores && roll < 96) return memory_op(random, true);
+  if (roll < 86) return memory_op(random, false, mix);
+  if (mix.stores && roll < 96) return memory_op(random, true, mix);
   if (mix.jumps && roll < 98) {
     return j_type(static_cast<int32_t>(random.range(1, 16)) * 4, int_reg(random));
   }

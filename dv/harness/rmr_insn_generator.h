@@ -17,6 +17,9 @@ class InsnGenerator {
   struct Mix {
     bool stores = false;
     bool jumps = false;
+    bool csrs = false;   // CSR reads and writes of the FP status, for wrong paths only
+    double fp = 0.0;     // extra share of FP arithmetic
+    double fsw = 0.0;    // share of FP loads and stores that are flw and fsw
   };
 
   InsnGenerator(unsigned int_regs, unsigned fp_regs) : int_regs_(int_regs), fp_regs_(fp_regs) {}
@@ -39,7 +42,8 @@ class InsnGenerator {
   uint32_t idiom(Random& random);
   unsigned move_source(Random& random) const;
   uint32_t fp_op(Random& random) const;
-  uint32_t memory_op(Random& random, bool store) const;
+  uint32_t memory_op(Random& random, bool store, const Mix& mix) const;
+  uint32_t csr_op(Random& random) const;
 
   unsigned int_regs_;
   unsigned fp_regs_;

@@ -1,6 +1,10 @@
 #include "rmr_options.h"
 
+#include <algorithm>
 #include <cstdlib>
+#include <sstream>
+
+#include "rmr_corners.h"
 #include <functional>
 #include <map>
 
@@ -99,6 +103,19 @@ bool Options::parse(int argc, char** argv, std::string* error) {
       {"--max-cycles", unsigned_field(&max_cycles)},
       {"--watchdog", unsigned_field(&watchdog)},
       {"--random-length", small_field(&random_length)},
+      {"--random-fp", rate_field(&random_fp)},
+      {"--random-fsw", rate_field(&random_fsw)},
+      {"--cover",
+       [this](const std::string& text) {
+         std::istringstream names(text);
+         std::string name;
+         while (std::getline(names, name, ',')) {
+           const auto& known = Corners::names();
+           if (std::find(known.begin(), known.end(), name) == known.end()) return false;
+           covers.push_back(name);
+         }
+         return !covers.empty();
+       }},
       {"--mispredict", rate_field(&mispredict)},
       {"--wrong-mispredict", rate_field(&wrong_mispredict)},
       {"--low-conf", rate_field(&low_conf)},

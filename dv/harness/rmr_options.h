@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <string>
+#include <vector>
 
 #include "rmr_txn.h"
 
@@ -19,6 +20,8 @@ struct Options {
   uint64_t max_cycles = 2000000;
   uint64_t watchdog = 3000;       // cycles without a commit
   unsigned random_length = 4000;  // correct-path length in random mode
+  double random_fp = 0.0;         // extra share of FP arithmetic in random mode
+  double random_fsw = 0.0;        // share of random-mode FP loads and stores that are flw and fsw
   bool trace = false;
 
   // FRONT END
@@ -53,6 +56,7 @@ struct Options {
   uint64_t target_moves_eliminated = 0;
   uint64_t target_bypasses = 0;    // loads dispatched with byp_load
   uint64_t target_mismatches = 0;  // mismatch flushes the load-store unit found and sent
+  std::vector<std::string> covers;  // cover points that must be reached
 
   // Derived from the build
   Config config;

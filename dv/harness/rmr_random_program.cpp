@@ -9,11 +9,14 @@
 
 namespace rmr {
 
-Path RandomProgram::generate(Random& random, unsigned length, unsigned int_regs, unsigned fp_regs) {
+Path RandomProgram::generate(Random& random, unsigned length, unsigned int_regs, unsigned fp_regs, double fp,
+                             double fsw) {
   InsnGenerator generator(int_regs, fp_regs);
   InsnGenerator::Mix mix;
   mix.stores = true;
   mix.jumps = true;
+  mix.fp = fp;
+  mix.fsw = fsw;
 
   std::array<uint64_t, 32> x{};
   std::array<uint64_t, 32> f{};

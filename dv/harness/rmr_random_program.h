@@ -13,7 +13,10 @@ class Random;
 // as zeros.
 class RandomProgram {
  public:
-  static Path generate(Random& random, unsigned length, unsigned int_regs, unsigned fp_regs);
+  // fp raises the share of FP arithmetic, and fsw that of flw and fsw among
+  // FP loads and stores.
+  static Path generate(Random& random, unsigned length, unsigned int_regs, unsigned fp_regs, double fp = 0.0,
+                       double fsw = 0.0);
 };
 
 }  // namespace rmr

@@ -127,14 +127,9 @@ void Scheduler::issue(Uop& uop, uint64_t cycle) {
   }
   if (uop.decoded.memory()) lsu_.executed(uop.seq);
 
-  // CSR values come from the reference
-  if (uop.decoded.kind == InsnKind::Csr) {
-    if (!correct_path) {
-      report_.fail(cycle, "CSR instruction on a wrong path");
-      return;
-    }
-    uop.result = path_[uop.path_index].write_value;
-  }
+  // CSR values come from the reference. A wrong-path CSR µop is squashed
+  // before it commits, so any value does.
+  if (uop.decoded.kind == InsnKind::Csr) uop.result = correct_path ? path_[uop.path_index].write_value : 0;
 
   if (correct_path && behind_unvalidated(uop.seq)) {
     deferred_.emplace(uop.seq, Deferred{uop, result.store_data});

@@ -272,6 +272,14 @@ std::vector<Stats::Target> Stats::targets(const Options& options) const {
                     target.limit;
     list.push_back(target);
   }
+
+  // COVER POINTS
+  for (const std::string& name : options.covers) {
+    const uint64_t reached = value("cover_" + name);
+    Target target{"cover_" + name, std::to_string(reached), ">=", "1", reached >= 1, ""};
+    target.detail = "cover point " + name + " not reached";
+    list.push_back(target);
+  }
   return list;
 }
 

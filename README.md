@@ -76,20 +76,21 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Eligible moves eliminated on `moves.S` | at least 90% | 66.1% default build, 72.7% move-elimination build (missed) | `make test` |
 | µops renamed a cycle on a loop whose move source is never rewritten | 6 | 5.53 (`throughput_move_loop`, missed) | `make test` |
 | Loads bypassed on `store_reload.S` (default build, whole groups) | counted | 1,613 of 1,936 predicted, no mismatch (`bypass_store_reload`) | `make test` |
-| Bypass mismatches found and recovered on `store_reload.S` with recoveries | recovered | 38 flushes, 2,479 bypasses, Spike log matched (`bypass_recovery_store_reload`) | `make test` |
+| Bypass mismatches found and recovered on `store_reload.S` with recoveries | recovered | 36 flushes, 2,442 bypasses, Spike log matched (`bypass_recovery_store_reload`) | `make test` |
 | Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +235 ps; default -90 ps (missed) | `make synth` |
 | Cell area, plain build | as small as its job allows | 13,298 µm² (first release 17,161) | `make synth` |
 | Cell area, default build against the plain build | at most 1.2 | 1.457, 19,381 µm² with move elimination and bypass (missed) | `make synth` |
 | Flops per snapshot | at most 700 | default 674, plain 546 | `make synth` |
 | Predictor RAM macros | within 4 KB for the three tables | 3 × `fakeram_64x20` (480 bytes) and 2 × `fakeregfile_128x64` for the store distance table, 712 µm² | `make synth` |
 | Paths from an input to an output without a flop | none | none in either build | `make synth` |
+| Line and branch coverage of the RTL, default build | at least 90% each | lines 99.7%, branches 98.7% (99.2% and 97.0% without the listed exclusions) | `make coverage` |
+| Line and branch coverage of the RTL, plain build | at least 90% each | lines 99.9%, branches 99.7% (94.6% and 86.9% without the listed exclusions, most of them logic of the features this build leaves out) | `make coverage` |
 | Mutants killed by their tests | every row, at most two waived | 30 of 34 killed in CI, 3 proved equal to the design, 1 waived (M37) | `make mutants-ci`, `make mutants-equiv` |
 
 The synthesis slacks take an ideal clock and wire loads by fan-out. Hold is
-first timed in layout, which is not run yet. Line and branch coverage
-(`make coverage`), the planted faults (`make planted`), the bounded proofs
-(`make formal`) and the equivalence proofs of the mutants
-(`make mutants-equiv`) were not run on this release. The `train_dropped`
+first timed in layout, which is not run yet. The planted faults
+(`make planted`), the bounded proofs (`make formal`) and the equivalence
+proofs of the mutants (`make mutants-equiv`) were not run on this release. The `train_dropped`
 count is high on the store-reload runs (2,878 in `bypass_store_reload`).
 How it splits between extra loads and stores of a commit, load entries
 that give way to a store in the same bank of the store distance table, and
@@ -109,7 +110,7 @@ Other targets:
 | `make programs` | the test programs and their Spike commit logs |
 | `make mutants` | the deliberate RTL faults of `dv/tests/mutants.rst` against their tests |
 | `make synth` | synthesis of the plain and default builds at 400 MHz, with area by unit against the first release, flops per snapshot, the clock-gate checks, paths from inputs to outputs and the worst path of each stage |
-| `make coverage` | line and branch coverage of the RTL over the plain-build tests |
+| `make coverage` | line and branch coverage of the RTL over the tests of the default and plain builds, one figure for each, with the exclusions of `dv/tests/coverage_exclusions.list` |
 | `make mutants-ci` | the mutants that run in CI |
 | `make mutants-equiv` | proofs that the mutants no test can kill leave the design unchanged |
 | `make planted` | planted faults of each kind the harness must catch |
