@@ -73,6 +73,15 @@ Targets missed
 Weaknesses
 ----------
 
+- Review cases of the decline without replay. ``review_p0_bypass_leaves_flight``,
+  ``review_decline_shifts_allocation`` and ``review_retired_floor`` stop at
+  the sharing buffer's assertion ``a_bypass_offered`` ("bypass flag on more
+  than one share or on no share") in the first cycle a trained load is
+  bypassed, before the case itself is reached. ``bypass_pairs`` and
+  ``decline_move_and_bypass`` stop there too. With that assertion let pass,
+  ``review_decline_shifts_allocation`` is renamed as the specification
+  states, but the register of the add, which x5, x6 and x7 still name, is
+  released by the commit of the first overwrite of x5.
 - Bypass weaknesses found by the review of its plan: a reload of a
   loop-invariant value chains every bypass onto one register, which
   saturates, and no hint pre-declines a bypass (design review BY-9).

@@ -21,6 +21,7 @@ void add_rename_tests(std::vector<TestCase>& tests);
 void add_recovery_tests(std::vector<TestCase>& tests);
 void add_review_tests(std::vector<TestCase>& tests);
 void add_review2_tests(std::vector<TestCase>& tests);
+void add_review3_tests(std::vector<TestCase>& tests);
 void add_resource_tests(std::vector<TestCase>& tests);
 void add_reset_tests(std::vector<TestCase>& tests);
 void add_share_tests(std::vector<TestCase>& tests);
