@@ -9,7 +9,7 @@ differ.
 
 We follow the sharing scheme of "Cost-Effective Physical Register Sharing"
 (sections on the in-flight shared register buffer and its users). Move
-elimination is its first user. Memory bypass, the second, is not built yet.
+elimination and memory bypass are its two users.
 The plain build has the same row, log and recovery structure, without the
 buffer, the hints and the log's share flags.
 
@@ -62,10 +62,10 @@ Units
    * - ``rmr_clock_gate``
      - nothing
      - technology wrapper of the clock gate on each snapshot bank
-   * - ``rmr_rename_replay``
+   * - ``rmr_rename_r2``
      - nothing
-     - replay form of a declined group: new registers for declined shares,
-       ranks and pops again in slot order, operands cut at declined moves
+     - R2 register select: every allocation's register for each count of
+       declines below it, picked late by the declines
    * - ``rmr_rename_dispatch``
      - dispatch register
      - dispatch response of a completed group, hold while dispatch stalls
@@ -230,13 +230,18 @@ so the stored value is the current biased value plus the older shares of
 the group. Valid bits of the snapshots are cleared when their entry is freed
 or becomes a zombie.
 
-The free-entry count is a flop, updated from the changes of the cycle
-rather than summed over the entries, to keep it off the worst path. Entries
-that a restore frees join it a cycle late, while the pipeline is still
-empty, and ``status_o.share_used`` counts the entries directly, so the lag
-is never seen at the ports. Shares, allocations and their effect on the
-count are formed as if the group completes, and the late apply selects
-last.
+The free-entry count that R1's pre-decline reads is summed over the
+registered valid and zombie bits, so no path runs into it from R2's offers
+or declines. Shares and allocations are formed for every offer, and the
+late apply, which takes only the accepted offers, selects last. A new
+entry is matched and grouped on the register R1 ranked for its root, and
+its tag is written from the final register, which a decline below it can
+move.
+
+Each entry of a build with memory bypass has a bypass bit, set when a
+bypass share is applied and cleared with the entry. An entry without it
+trims on ``committed`` alone, like the move-elimination build, and a trim
+lowers ``retired`` only when it is at least one.
 
 Move elimination
 ----------------
@@ -244,13 +249,20 @@ Move elimination
 R1 follows every operand through moves of its group that are candidates for
 elimination, so each operand points at its root, and keeps the set of slots
 it passed through. A candidate whose source reads a mapping with a
-saturation hint, or that the registered free-entry count cannot cover, is
-renamed as an ordinary µop from the start. R2 offers the rest to the
-buffer. If any is declined, nothing of the group is written and the
-declined set is registered. In the replay in the next cycle the declined
-moves take registers, ranks and pops are counted again from registers, and
-an operand whose chain passed through a declined slot selects the youngest
-such slot's new register.
+saturation hint, or whose root's new entry the free-entry count cannot
+cover, is renamed as an ordinary µop from the start. Needs are counted by
+root: the offers of one root need one entry, and none if the root's
+mapping carries a shared hint, which the map table keeps beside the
+saturation hint. R2 offers the rest to the buffer and completes whatever
+the buffer declines. Each slot that can take a register has W + 1
+candidates, the window entry at its rank plus each count of declines
+below it, formed early in ``rmr_rename_r2``. The declines pick one late,
+so a declined move takes a register in slot order in the same cycle, the
+later allocations of its class move up by one, and an operand whose chain
+passed a declined move reads the youngest such move's register. The pops
+are the early count plus the declines, which the free lists take through
+a late one-hot select. The register stall reserves one register for each
+offered share, so the window always covers the declines.
 
 Memory bypass
 -------------

@@ -13,7 +13,12 @@ pre-decline) was reviewed the same way, from the requirements, the
 architecture, the interface specification and the contract between the
 units, before it was integrated (SH rows). The memory bypass plan, with the
 predictor's training rules and the contract between its units, was reviewed
-the same way before it was built (BY rows). The table keeps each finding with
+the same way before it was built (BY rows). The change that renames a
+declined share in the cycle its group completes, counts buffer entries by
+root and trims entries without a bypass share on ``committed`` alone was
+reviewed the same way from the requirements, the interface specification
+and the plan (DC rows; DC-1 was found while the plan was written). The
+table keeps each finding with
 its fix and the test or run that covers it. A finding whose part is not
 built in this release names the test that the test plan holds for it.
 
@@ -45,7 +50,7 @@ built in this release names the test that the test plan holds for it.
      - Test flight in R2 in the cycle the share is made. Commit reaches C2
        at least one cycle after acceptance, so the overwriter's commit finds
        the new entry.
-     - not built; test plan ``bypass_replay_commit_in_flight``
+     - directed test ``bypass_replay_commit_in_flight``
    * - DR-3
      - Eight committed overwrites of a register shared seven times carry the
        3-bit ``committed`` counter to 0, so the register leaks.
@@ -87,16 +92,15 @@ built in this release names the test that the test plan holds for it.
      - timing
      - Distances are a row difference and a slot; the whole producer row is
        read in R1 and the slot picked in R2.
-     - not built
+     - ``make synth`` (R1 stage group)
    * - DR-8
      - A loop that moves from a register that is never rewritten saturates
        its entry after seven moves, and every later group replays.
      - throughput and move target
      - Trim, a per-mapping saturation hint and a registered free-entry count
-       for pre-decline.
+       for pre-decline. A decline costs no cycle (DC rows).
      - directed test ``share_loop_source_never_rewritten`` and harness run
-       ``throughput_move_loop``; both still miss six µops a cycle (known
-       issues)
+       ``throughput_move_loop``
    * - DR-9
      - The plan summed the feature flops wrongly and the area ratio came to
        1.2 to 1.27.
@@ -111,14 +115,15 @@ built in this release names the test that the test plan holds for it.
      - bypass never learns
      - Training needs no read, writes only on change and takes the port
        from prediction; at most one load and one store trained per row.
-     - not built
+     - predictor and commit-training unit testbenches; harness run
+       ``bypass_store_reload`` counts the bypasses
    * - DR-11
      - A distance of 60 rows wraps onto an unrelated row in flight and a
        mismatch recurs every iteration.
      - repeated flushes
      - Distances of 42 rows or more are never trained, and R2 checks the
        row difference against the load's distance from the commit row.
-     - not built; test plan ``bypass_distance_42``
+     - directed test ``bypass_distance_42``
    * - SR-1
      - A bypass mismatch on slot 0 of the oldest row with all 42 rows in
        flight named "the µop before the load" in a row that had become the
@@ -239,9 +244,9 @@ built in this release names the test that the test plan holds for it.
      - Only the oldest sharer of a commit is retired, so entries whose
        sharers commit together are never trimmed.
      - move target
-     - Without bypass the trim needs only a committed overwrite. The builds
-       with bypass keep the retired count for SR-2, so the default build
-       still trims less (known issues).
+     - Without bypass the trim needs only a committed overwrite. In the
+       builds with bypass only an entry that a bypass has shared needs a
+       retired sharer (bypass bit per entry, see DC-5).
      - harness runs ``replay_moves`` and ``movelim_replay_moves``
    * - SH-7
      - A hint set when ``referenced`` was below the limit survived a replay
@@ -333,10 +338,71 @@ built in this release names the test that the test plan holds for it.
      - A reload of a loop-invariant value chains every bypass onto one
        register, which saturates, and no hint pre-declines a bypass.
      - throughput
-     - None. Each such decline costs one cycle and is counted.
+     - No hint for a bypass. A decline now costs no cycle (DC rows) and
+       is counted.
      - ``byp_declined`` and ``decline_saturated`` counts of the harness runs
    * - BY-10
      - Ten-bit sequence rows alias for entries older than 1,024 rows.
      - bypass count
      - None. A false distance is caught by validation.
      - none
+   * - DC-1
+     - A declined share takes a spare register placed after the group's
+       ordinary allocations. A walk or restore to a branch between the
+       declined move and a younger allocating slot then returns the
+       declined move's live register to the list and keeps the younger
+       slot's register, because a head pointer stands only for a slot-order
+       prefix of the group's allocations.
+     - data corruption
+     - Declined shares take registers in slot order, and every later
+       allocation of the class moves up by the declines below it, picked
+       late from W + 1 candidates formed early.
+     - directed tests ``decline_slot_*``, ``decline_snapshot_*`` and
+       ``decline_resolve_*``
+   * - DC-2
+     - A load bypassed from a producer whose value register is p0 was not
+       counted in the register stall. When the producer left flight while
+       the group waited, the load and a move reading it allocated
+       registers that the list did not hold.
+     - data corruption
+     - The stall counts the bypassed load and every move reading it,
+       whatever the value register, and R1's p0 view of the group
+       completing R2 comes from its final outcome.
+     - directed test ``review_p0_bypass_leaves_flight``; free-list
+       assertion that the pops never exceed the window
+   * - DC-3
+     - A decline moves every later allocation of its class, and only the
+       operands were planned to follow. The buffer's new entry was tagged
+       with the register a declined move now owned, so the shared register
+       lost its entry and was released while mapped.
+     - data corruption
+     - Every use of an allocated register takes the final one. The buffer
+       groups and matches on the early register and writes the new entry's
+       tag from the final one.
+     - directed test ``review_decline_shifts_allocation``
+   * - DC-4
+     - A snapshot took ``referenced`` plus every offer older than its
+       branch, so a declined move at the limit wrapped the snapshot counter
+       to zero and a restore freed a live entry.
+     - data corruption
+     - A snapshot takes only the accepted shares older than its branch.
+     - directed test ``review_snapshot_after_decline``
+   * - DC-5
+     - With trims at ``retired`` zero, ``retired`` wrapped to 7, and a
+       later bypass share let the entry trim to zero while the load could
+       still be squashed, which leaked its register.
+     - leak
+     - A trim lowers ``retired`` only when it is at least one.
+     - directed test ``review_retired_floor``; buffer assertion that
+       ``retired`` never wraps
+   * - DC-6
+     - No reset value was planned for the bypass bits and shared hints.
+     - specification fault
+     - Reset clears both, as the Reset section states.
+     - directed and harness reset tests
+   * - DC-7
+     - The shared hint was planned on all 24 map read ports, where only the
+       rs1 and rs2 reads can feed a move or a store's value register.
+     - area
+     - R1 reads it on the rs1 and rs2 ports only.
+     - ``make synth``

@@ -347,7 +347,9 @@ A group is renamed whole or not at all. A group accepted in cycle a is in
 R1 in cycle a + 1 and completes renaming in cycle a + 2 at the earliest. It
 waits in R2 while a row is not free, while the dispatch register is full and
 not emptied in that cycle, or while either list cannot cover the registers
-it takes. The registers that a group completing in cycle u can take are
+its ordinary µops take plus one for each move and bypassed load of that
+class that was not pre-declined (see Move elimination). A move whose root
+is p0 is not counted, unless it reads the bypassed load. The registers that a group completing in cycle u can take are
 those on the list at the start of cycle u − 1, less those taken in u − 1,
 and at most W. A register released by a commit accepted in cycle t is on the
 list from t + 3, so it can be allocated from t + 4. The order of allocation
@@ -369,7 +371,8 @@ the start of the cycle in which the group completes renaming. If none is
 free, the branch is renamed without one and the event ``snap_unavailable``
 is raised. The snapshot holds the state just after its branch: the map with
 the writes of the branch and older slots of its group, and each list's head
-after their allocations.
+after their allocations (declined shares included). Its buffer counters take
+the shares of those slots that the buffer accepted.
 
 A group completes renaming in the cycle before its dispatch response first
 shows valid.
@@ -675,8 +678,8 @@ Rules of the buffer
 ~~~~~~~~~~~~~~~~~~~
 
 - **Share.** A group in R2 offers its shares to the buffer in every cycle
-  until it completes renaming, and they take effect in the cycle it
-  completes. Shares of a register with an entry add to its
+  until it completes renaming. The shares accepted in the cycle it
+  completes take effect, and offers of earlier cycles have none. Shares of a register with an entry add to its
   ``referenced``. Shares of a register without one (a register allocated in
   the same group included) take the lowest free entry, with ``referenced``
   equal to the number of shares and the other counters zero. Only entries
@@ -692,18 +695,23 @@ Rules of the buffer
   the commit. The test reads ``referenced`` as it stands at the start of the
   cycle. A µop with no entry for its old register releases it. The oldest
   committed µop of a commit that made a share adds one to its entry's
-  ``retired``.
+  ``retired``. In builds with memory bypass each entry also has a bypass
+  bit, set when a bypass share is applied to it and cleared when the entry
+  is freed.
 - **Trim.** In every cycle in which no recovery is in progress
-  (``status_o.recovering`` low), each entry with ``committed``
-  at least one (and, in builds with memory bypass, ``retired`` at least one)
-  loses one from each of its three counters and from ``referenced`` in every
-  snapshot that holds it, together with that cycle's shares, commits and
-  retires. An entry trimmed to ``referenced`` zero is freed. Trim keeps
-  every difference the other rules read, and lets a register that is moved
-  again and again stay below the limit. Without bypass the ``retired``
-  condition is not needed, because a move always reads a mapping whose
-  overwriter is younger than the move, so every committed overwrite follows
-  the commit of a sharer.
+  (``status_o.recovering`` low), each entry with ``committed`` at least one
+  (and, if its bypass bit is set, ``retired`` at least one) loses one from
+  ``committed``, from ``referenced`` and from ``referenced`` in every
+  snapshot that holds it, and one from ``retired`` if that is at least one,
+  together with that cycle's shares, commits and retires. An entry trimmed
+  to ``referenced`` zero is freed. Trim keeps every difference the other
+  rules read, and lets a register that is moved again and again stay below
+  the limit. An entry that only moves have shared needs no ``retired``
+  condition, because a move always reads a mapping whose overwriter is
+  younger than the move, so every committed overwrite follows the commit of
+  a sharer. A bypassed load can follow the overwrite of the mapping it
+  shares, so an entry with its bypass bit set trims only against a retired
+  sharer.
 - **Recovery.** A restore gives every entry the ``referenced`` of the
   snapshot (an entry the snapshot does not hold gets zero). The walk takes
   one from ``referenced`` for each squashed share it undoes. An entry left
@@ -730,38 +738,54 @@ highest such lane, so it is appended to its list after that cycle's commit
 releases of lower lanes. It is on the list from the next cycle, and its
 entry is free from then on.
 
-Decline, pre-decline and replay
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Declines and pre-declines
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A group whose offered shares are all accepted completes with them. If any
-share is declined, the group makes no change in that cycle and completes
-in the next cycle at the earliest, with each declined move renamed as an
-ordinary µop. The decline is taken in the first cycle it occurs, also
-while the group waits for registers, a row or the dispatch register. Registers for the group are then assigned in slot order from
-the same list position. Every accepted share keeps its source, which is the
-same register as in the first offer unless that register was allocated in
-the group, in which case it is that µop's register in the replay. A decline
-therefore costs one cycle. A replay is never
-declined, because between the two cycles entries can only be freed and
-counters only lowered.
+The outcome of the offers in the cycle a group completes is final. Every
+accepted share takes effect, and every declined share is renamed as an
+ordinary µop in that same cycle, so a decline costs no cycle. Registers are
+assigned in slot order from the list position to the slots that take one,
+ordinary µops and declined shares alike. A source that passes through a
+declined share of its group reads that µop's new register (the youngest
+such µop on its way).
 
-To avoid repeated declines, a move is renamed as an ordinary µop without
-an offer (pre-declined) in either case below. Both are decided in the cycle
-the group moves from R1 to R2.
+The buffer declines the shares of one register in slot order, so the shares
+of a register that a group offers are all accepted, all declined, or
+accepted up to a slot and declined from it on. A move whose source passes
+through a declined move has that move's register as its root, so it is
+declined too.
+
+To avoid offers that would be declined, a share is renamed as an ordinary
+µop without an offer (pre-declined) in either case below. Both are decided
+in the cycle the group moves from R1 to R2.
 
 - Its source was read from the map (not written by an older µop of its
   group or of the group then completing R2), and that mapping carries a
-  saturation hint. A hint is set on the source mapping of a move declined
-  because its source's entry was already at the limit, and cleared when the
-  mapping is rewritten by a rename, a restore, a walk or an exception. Every
-  hint is also cleared in a cycle in which a trim, restore or walk lowers a
+  saturation hint. A hint is set on the source mapping of a move that the
+  buffer declines in the cycle its group completes, because its source's
+  entry was already at the limit. It is cleared when the mapping is
+  rewritten by a rename, a restore, a walk or an exception. Every hint is
+  also cleared in a cycle in which a trim, restore or walk lowers a
   ``referenced`` that was at the limit, and that clear wins over a set in
   the same cycle.
-- It is the k-th move of its group, in slot order, not pre-declined by a
-  hint, and Q + k exceeds F. F is the number of free entries at the start of
-  the cycle and Q the number of shares offered in that cycle by the group
-  completing R2. Moves whose source is p0 are counted in k but never
-  pre-declined.
+- Its root needs a new entry that does not fit. Shares are grouped by root:
+  the same slot of the group, the same slot of the group completing R2, or
+  the same architectural register read from the map. The first share of a
+  root in slot order needs an entry, unless the root was read from the map
+  and that mapping carries a shared hint, and the other shares of the root
+  need none. The bypass is counted after every move of its group and needs
+  an entry unless its value register was read from a mapping with a shared
+  hint. A move that reads the bypassed load needs none. With the needs
+  numbered k = 1, 2, ... in that order, the root of the k-th need is
+  pre-declined with every share of that root when Q + k exceeds F. F is the
+  number of entries neither valid nor a zombie at the start of the cycle,
+  and Q the number of needs of the group completing R2 in that cycle.
+
+Moves whose root is p0 need no entry and are never pre-declined. The count
+of needs is an estimate, and the buffer's own rules decide. A shared hint
+is a bit per mapping, set when the mapping is written by an accepted share
+and cleared when it is written in any other way, by a restore, a walk or
+an exception copy, and by reset. It is not held in snapshots.
 
 A pre-declined move is an ordinary µop, so a younger move that reads its
 destination shares the register the pre-declined move takes.
@@ -815,16 +839,16 @@ Sharing
 
 Any other bypass is a share of the value register P under the rules of the
 buffer given under Move elimination: it adds one live mapping of P, counts
-against the limit on ``referenced`` and on free entries, and is declined,
-pre-declined and replayed like an eliminated move. In the count of the
-pre-decline for free entries, the bypass comes after every move of its
-group. A declined bypass renames the load as an ordinary µop.
+against the limit on ``referenced`` and on free entries, and is declined
+and pre-declined like an eliminated move. In the count of the pre-decline
+for free entries, the bypass comes after every move of its group. A
+declined bypass renames the load as an ordinary µop.
 
-The producer is tested again in every cycle in which the group offers the
-share (first attempt, wait or replay). A producer that is no longer in
-flight declines the bypass, and the group completes in a later cycle with
-the load renamed as an ordinary µop. Only this test can decline a replay,
-so a group spends at most two cycles on declines.
+The producer is tested in the cycle in which the group completes renaming,
+whether its value register is p0 or not. A bypass whose producer is not in
+flight then is not offered to the buffer, takes and counts no entry, and
+the load and every move that reads it are renamed as ordinary µops in that
+cycle.
 
 Which loads are bypassed depends on predictor state trained at commit, so a
 model follows ``byp_load`` and checks the rules above: the producer exists,
@@ -910,7 +934,8 @@ The block has one clock domain, so a reset applies to all of it. While
 ``rst_ni`` is low every ready and valid output is low, and no transfer is
 accepted. Reset leaves the maps and lists as stated under Register name
 space, row 0 as both the next row and the commit position, every snapshot
-free and no recovery in progress. Every ready output is driven by a flop that
+free, the buffer empty, every saturation and shared hint clear and no
+recovery in progress. Every ready output is driven by a flop that
 rises at the first clock edge at which ``rst_ni`` is high, so a transfer can
 be made in the first cycle after reset. State that reset does not clear
 (the rename log contents and snapshot contents) is never read before it is
