@@ -69,7 +69,7 @@ instruction. Widths written log2(n) below are rounded up.
 
 Move elimination is built in the builds with ``MovElim`` set (default,
 movelim and formal), and memory bypass in those with ``MemByp`` set
-(default and membyp). Without ``MovElim`` every move is renamed like any
+(default, membyp and formal). Without ``MovElim`` every move is renamed like any
 other µop, and without ``MemByp`` every load, with ``byp_load`` and the
 bypass events zero.
 

@@ -9,10 +9,24 @@ reason given here are listed in ``dv/tests/known_failures.list``, so that
 Checks not built or outside CI
 ------------------------------
 
-- ``make formal`` proves the register invariants by bounded model checking
-  only, at depths of 9 to 13 cycles from reset, and no proof is by
-  induction. Counter saturation and trim need more cycles than these
-  depths. It runs outside CI, as does ``make coverage``.
+- ``make formal`` checks the register invariants by bounded model checking
+  only, at depths of 10 and 11 cycles from reset (see the test plan,
+  Register invariants). Trim and zombie release are first reached at step
+  10, within ``alloc_unmapped`` only, and the restore after a trim and the
+  drains after commits at steps 11 and 12, beyond every depth. Each further
+  cycle costs several times the solver time of the one before, so deeper
+  runs did not fit. ``make formal`` took 62 minutes with two jobs, 61 of
+  them in ``shared_counts``, and runs outside CI, as does ``make
+  coverage``.
+- No proof is by induction. k-induction of ``shared_counts`` (SymbiYosys
+  mode prove, depth 6) fails in its induction step, from a state that no
+  trace from reset reaches: nothing ties the checker's shadow of the µops
+  in flight to the rename log, the map, the free-list heads and the
+  snapshots, and those strengthening invariants are not written. A PDR run
+  of the same property did not converge in eight minutes.
+- ``make mutants-equiv`` was not run again after the formal build gained
+  memory bypass, so its results for M03, M06, M28 and M31 in that build
+  are of the earlier configuration.
 - ``make coverage`` runs outside CI, on the plain build only, with no
   cover points of the test plan yet.
 - ``make pnr`` does not exist, so hold timing, routed timing at both
@@ -61,6 +75,20 @@ Targets missed
   With random group cuts the trained distance keeps changing, so fewer
   loads are predicted. The run finds and recovers mismatches as intended.
 
+Failing tests
+-------------
+
+- ``mixed_random.formal.s1`` fails since the formal build has memory
+  bypass. The formal build reads only the low two bits of a register
+  field, so an ld whose rd field is 4, 8 or another multiple of four has
+  x0 as its destination and is not eligible. The load search at the entry
+  of R1 tests all five bits of the rd field for zero, so it looks such a
+  load up, and the model stops at ``byp_predicted`` for a group without an
+  eligible load. The other builds read all five bits and are not affected.
+  The fix is to test only the architectural bits of the field in that
+  search. The proofs do not see it, because their environment writes
+  register fields with the upper bits zero.
+
 Weaknesses
 ----------
 
@@ -82,9 +110,14 @@ Weaknesses
   dispatched, so the model cannot see its bypass register. Where an older
   producer in flight holds p0 as its value, the model accepts either length
   of the share walk.
-- The formal build has no memory bypass, so ``make formal`` proves nothing
-  about bypass shares or zombies. The invariant checker bound into every
-  simulation does count bypass shares.
+- The proofs replace the bypass predictor by a free choice of its lookup
+  result in every cycle, so they say nothing about the predictor itself,
+  which only its unit testbench checks. Their environment writes register
+  fields with the upper bits zero, so it never gives the formal build a
+  field whose upper bits differ from its low bits (see Failing tests).
+- A zombie that is never released is not caught by the drain checks,
+  because a drain waits for the last zombie as the specification states.
+  The free-list checks of the harness at the end of each run would see it.
 - Mutants cover the predictor (three rows in CI, M37 waived because it
   edits only the text of an elaboration check) but no row lies in the
   bypass path of the pipeline or the training request of commit, which

@@ -97,17 +97,80 @@ assertion for the proofs and a concurrent assertion in simulation:
 - after a drain, both lists hold every register the architectural map does
   not name (``drain_lists``) and the buffer is empty (``drain_buffer``). A
   drain is a state with nothing in flight or at dispatch, no commit or
-  recovery in progress, and every architectural register rewritten by a
+  recovery in progress, no zombie, and every architectural register rewritten by a
   committed µop that is not an eliminated move since the last eliminated
   move committed.
 
-``make formal`` proves them with SymbiYosys on the formal build, driven by
-an environment that makes only legal traffic (ALU µops, moves, zero idioms,
-low-confidence branches and jalr, FP moves, dispatch backpressure, in-order
-commits, resolves and exceptions). Every proof is bounded from reset, and
-its depth is in ``invariants.sby``. A cover task shows that the traffic
-reaches shares, walks, restores, exceptions, register reuse and drains
-within that depth. ``make formal`` runs outside CI.
+``make formal`` checks them with SymbiYosys on the formal build, which has
+move elimination and memory bypass. The environment makes only legal
+traffic: ALU µops, moves, zero idioms, low-confidence branches and jalr,
+FP moves, ld, sd, fld and fsd, narrower loads and stores, dispatch
+backpressure, in-order commits, resolves, exceptions, and bypass-mismatch
+flushes that name a dispatched bypassed load not committed in that cycle.
+The proofs read the design with the bypass predictor replaced by a formal
+model, whose lookup result (valid, confidence, distance and slot) is a free
+choice in every cycle and whose producer row follows from the distance as
+in the predictor. The product RTL is read unchanged.
+
+Every proof is a bounded model check from reset, so a pass means that no
+trace of up to its depth in cycles, reset included, breaks the property.
+k-induction does not close with the checks above alone (see the known
+issues). The ``reach`` task shows at which step the traffic first reaches
+each case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - Depth (cycles)
+   * - ``free_or_mapped``
+     - bounded
+     - 10
+   * - ``shared_counts``
+     - bounded
+     - 10
+   * - ``alloc_unmapped``
+     - bounded
+     - 11
+   * - ``drain_lists``
+     - bounded
+     - 10
+   * - ``drain_buffer``
+     - bounded
+     - 10
+   * - ``reach``
+     - cover
+     - 13
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - First reached at step
+   * - a share, a bypass
+     - 5
+   * - a snapshot restore, an exception, a bypass mismatch, every buffer
+       entry in use, an exception with every entry in use
+     - 6
+   * - a referenced counter at its limit
+     - 8
+   * - a walk
+     - 9
+   * - a trim, a zombie released
+     - 10
+   * - a restore of a snapshot captured before a trim
+     - 11
+   * - a drain after four commits, an integer register reused, a drain
+       after a share has committed
+     - 12
+
+Steps count from 0, the reset cycle, so a cover reached at step n lies
+within a bounded proof of depth n + 1 or more. Trim and zombie release lie
+within ``alloc_unmapped`` only, and the restore after a trim and the drains
+after commits lie beyond every proof. Past those depths the checks run
+only in simulation, where the checker is bound into every harness and
+directed run. ``make formal`` runs outside CI.
 
 Harness runs
 ------------

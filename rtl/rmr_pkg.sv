@@ -78,7 +78,7 @@ package rmr_pkg;
       ShareEntries: 4,
       CounterBits: 3,
       MovElim: 1'b1,
-      MemByp: 1'b0,
+      MemByp: 1'b1,
       PcBits: 4,
       HistBits: 4,
       AddrBits: 4,

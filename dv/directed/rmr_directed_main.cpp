@@ -39,6 +39,7 @@ bool build_config(const std::string& name, rmr::Config& cfg) {
     cfg.snapshots = 2;
     cfg.share_entries = 4;
     cfg.movelim = true;
+    cfg.membyp = true;
     return true;
   }
   return false;

@@ -33,6 +33,7 @@ bool build_config(const std::string& name, Config* config, unsigned* payload_bit
     c.rob_rows = 4;
     c.snapshots = 2;
     c.movelim = true;
+    c.membyp = true;
     *payload_bits = 2;
     *share_entries = 4;
     *addr_bits = 4;

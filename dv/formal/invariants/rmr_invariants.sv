@@ -138,6 +138,7 @@ module rmr_invariants
     logic [ArchBits-1:0] rd;
     logic [PregBits-1:0] preg;
     logic                share;       // eliminated move or bypassed load
+    logic                bypass;      // bypassed load
     logic                branch;
     logic                resolved;
     logic                snap_valid;
@@ -275,6 +276,7 @@ module rmr_invariants
         shown[i].rd         = front_head.rd[i];
         shown[i].preg       = dispatch_rsp_o.slot[i].rd.preg;
         shown[i].share      = dispatch_rsp_o.slot[i].move_elim | dispatch_rsp_o.slot[i].byp_load;
+        shown[i].bypass     = dispatch_rsp_o.slot[i].byp_load;
         shown[i].branch     = front_head.branch[i];
         shown[i].snap_valid = dispatch_rsp_o.slot[i].snap_valid;
         shown[i].snap_id    = dispatch_rsp_o.slot[i].snap_id;
@@ -735,8 +737,10 @@ module rmr_invariants
 
   // INVARIANT 3: FULL LISTS AND AN EMPTY BUFFER AFTER A DRAIN
   // A drain: nothing in flight or shown at dispatch, no commit in C1 or C2, no
-  // recovery, and every architectural register rewritten by a committed µop
-  // other than an eliminated move since the last eliminated move committed.
+  // recovery, no zombie, and every architectural register rewritten by a
+  // committed µop other than an eliminated move since the last eliminated
+  // move committed. Zombies go out one a cycle after the recovery that made
+  // them, so a drain waits for the last of them.
   logic                     drained;
   logic                     rob_empty;
   logic [FreeCountBits-1:0] int_named;
@@ -764,7 +768,7 @@ module rmr_invariants
   end
 
   assign drained = rob_empty && !dispatch_valid_o && !status_o.commit_busy && !recovering
-      && (&int_clean_q) && (&fp_clean_q);
+      && !(|entry_zombie) && (&int_clean_q) && (&fp_clean_q);
   assign drain_lists_ok = !drained || (int_free == FreeCountBits'(IntEntries) - int_named
       && fp_free == FreeCountBits'(FpEntries) - fp_named);
   assign drain_buffer_ok = !drained || status_o.share_used == '0;

@@ -14,7 +14,7 @@ module rmr_invariants_env
     // FREE CHOICES
     input logic                               decode_valid_i,
     input logic [        W-1:0]               decode_slot_i,         // slot 0 is always valid
-    input logic [        W-1:0][         2:0] decode_kind_i,
+    input logic [        W-1:0][         3:0] decode_kind_i,
     input logic [        W-1:0][ArchBits-1:0] decode_rd_i,
     input logic [        W-1:0][ArchBits-1:0] decode_rs1_i,
     input logic [        W-1:0][ArchBits-1:0] decode_rs2_i,
@@ -27,6 +27,9 @@ module rmr_invariants_env
     input logic                               commit_valid_i,
     input logic [CountBits-1:0]               commit_count_i,
     input logic                               flush_valid_i,
+    input logic                               flush_mismatch_i,      // else an exception
+    input logic [  RowBits-1:0]               flush_row_i,           // of a mismatching load
+    input logic [ SlotBits-1:0]               flush_slot_i,
 
     // CHECKS AND COVER POINTS
     output logic active_o,
@@ -42,12 +45,24 @@ module rmr_invariants_env
     output logic cover_exception_o,
     output logic cover_restore_o,
     output logic cover_share_o,
-    output logic cover_drain_share_o
+    output logic cover_drain_share_o,
+    output logic cover_bypass_o,
+    output logic cover_mismatch_o,
+    output logic cover_saturated_o,
+    output logic cover_full_o,
+    output logic cover_trim_o,
+    output logic cover_zombie_release_o,
+    output logic cover_restore_after_trim_o,
+    output logic cover_exception_full_o
 );
 
   localparam int unsigned PregBits = rmr_preg_bits(Cfg);
   localparam int unsigned SnapBits = rmr_snap_bits(Cfg);
   localparam int unsigned Rows = Cfg.RobRows;
+  localparam int unsigned Entries = Cfg.ShareEntries;
+  localparam int unsigned FreeCountBits = rmr_free_count_bits(Cfg);
+  localparam int unsigned RowCountBits = rmr_row_count_bits(Cfg);
+  localparam int unsigned ShareCountBits = rmr_share_count_bits(Cfg);
 
   // INSTRUCTIONS
   localparam logic [6:0] OpReg = 7'b0110011;
@@ -55,18 +70,30 @@ module rmr_invariants_env
   localparam logic [6:0] OpBranch = 7'b1100011;
   localparam logic [6:0] OpJalr = 7'b1100111;
   localparam logic [6:0] OpFp = 7'b1010011;
+  localparam logic [6:0] OpLoad = 7'b0000011;
+  localparam logic [6:0] OpStore = 7'b0100011;
+  localparam logic [6:0] OpLoadFp = 7'b0000111;
+  localparam logic [6:0] OpStoreFp = 7'b0100111;
+  localparam logic [2:0] Funct3Double = 3'b011;
+  localparam logic [2:0] Funct3Word = 3'b010;
   localparam logic [6:0] Funct7FaddD = 7'b0000001;
   localparam logic [6:0] Funct7FsgnjD = 7'b0010001;
 
-  typedef enum logic [2:0] {
-    KindAdd   = 3'd0,  // add rd, rs1, rs2
-    KindAddi  = 3'd1,  // addi rd, rs1, 0: a move, or a zero idiom from x0
-    KindXor   = 3'd2,  // xor rd, rs1, rs1: a zero idiom
-    KindBeq   = 3'd3,  // beq rs1, rs2
-    KindFadd  = 3'd4,  // fadd.d rd, rs1, rs2
-    KindFsgnj = 3'd5,  // fsgnj.d rd, rs1, rs1: a move
-    KindJalr  = 3'd6,  // jalr rd, 0(rs1)
-    KindOr    = 3'd7   // or rd, x0, rs1: a move through rs2
+  typedef enum logic [3:0] {
+    KindAdd   = 4'd0,   // add rd, rs1, rs2
+    KindAddi  = 4'd1,   // addi rd, rs1, 0: a move, or a zero idiom from x0
+    KindXor   = 4'd2,   // xor rd, rs1, rs1: a zero idiom
+    KindBeq   = 4'd3,   // beq rs1, rs2
+    KindFadd  = 4'd4,   // fadd.d rd, rs1, rs2
+    KindFsgnj = 4'd5,   // fsgnj.d rd, rs1, rs1: a move
+    KindJalr  = 4'd6,   // jalr rd, 0(rs1)
+    KindOr    = 4'd7,   // or rd, x0, rs1: a move through rs2
+    KindLd    = 4'd8,   // ld rd, 0(rs1)
+    KindSd    = 4'd9,   // sd rs2, 0(rs1)
+    KindFld   = 4'd10,  // fld rd, 0(rs1)
+    KindFsd   = 4'd11,  // fsd rs2, 0(rs1)
+    KindLw    = 4'd12,  // lw rd, 0(rs1): never bypassed
+    KindSw    = 4'd13   // sw rs2, 0(rs1): never a producer
   } kind_e;
 
   function automatic logic [31:0] encode(input kind_e kind, input logic [ArchBits-1:0] rd,
@@ -78,7 +105,7 @@ module rmr_invariants_env
     d = 5'(rd);
     a = 5'(rs1);
     b = 5'(rs2);
-    unique case (kind)
+    case (kind)
       KindAdd:   return {7'b0, b, a, 3'b000, d, OpReg};
       KindAddi:  return {12'b0, a, 3'b000, d, OpImm};
       KindXor:   return {7'b0, a, a, 3'b100, d, OpReg};
@@ -86,7 +113,13 @@ module rmr_invariants_env
       KindFadd:  return {Funct7FaddD, b, a, 3'b000, d, OpFp};
       KindFsgnj: return {Funct7FsgnjD, a, a, 3'b000, d, OpFp};
       KindJalr:  return {12'b0, a, 3'b000, d, OpJalr};
-      default:   return {7'b0, a, 5'b0, 3'b110, d, OpReg};
+      KindOr:    return {7'b0, a, 5'b0, 3'b110, d, OpReg};
+      KindLd:    return {12'b0, a, Funct3Double, d, OpLoad};
+      KindSd:    return {7'b0, b, a, Funct3Double, 5'b0, OpStore};
+      KindFld:   return {12'b0, a, Funct3Double, d, OpLoadFp};
+      KindFsd:   return {7'b0, b, a, Funct3Double, 5'b0, OpStoreFp};
+      KindSw:    return {7'b0, b, a, Funct3Word, 5'b0, OpStore};
+      default:   return {12'b0, a, Funct3Word, d, OpLoad};
     endcase
   endfunction
 
@@ -123,6 +156,38 @@ module rmr_invariants_env
     logic [RowBits-1:0]  row;
     logic [SlotBits-1:0] slot;
   } flush_req_t;
+  typedef struct packed {
+    logic [CountBits-1:0] renamed;
+    logic [CountBits-1:0] move_eligible;
+    logic [CountBits-1:0] move_eliminated;
+    logic [CountBits-1:0] zero_idiom;
+    logic [CountBits-1:0] predecline_saturated;
+    logic [CountBits-1:0] predecline_full;
+    logic [CountBits-1:0] decline_saturated;
+    logic [CountBits-1:0] decline_full;
+    logic                 trim;
+    logic                 byp_predicted;
+    logic                 byp_made;
+    logic                 byp_declined;
+    logic                 byp_mismatch;
+    logic                 snap_taken;
+    logic                 snap_unavailable;
+    logic                 walk_cycle;
+    logic                 stall_int_regs;
+    logic                 stall_fp_regs;
+    logic                 stall_row;
+    logic                 stall_dispatch;
+    logic                 stall_recovery;
+    logic [CountBits-1:0] train_dropped;
+  } event_t;
+  typedef struct packed {
+    logic [FreeCountBits-1:0]  int_free;
+    logic [FreeCountBits-1:0]  fp_free;
+    logic [RowCountBits-1:0]   rows_used;
+    logic [ShareCountBits-1:0] share_used;
+    logic                      recovering;
+    logic                      commit_busy;
+  } status_t;
 
   // RESET
   // Low in the first cycle only, so every trace starts from reset.
@@ -147,6 +212,8 @@ module rmr_invariants_env
   logic               flush_valid;
   logic               flush_ready;
   flush_req_t         flush_req;
+  event_t             events;
+  status_t            status;
 
   rmr_rat #(
       .Cfg(Cfg)
@@ -168,8 +235,8 @@ module rmr_invariants_env
       .flush_valid_i   (flush_valid),
       .flush_ready_o   (flush_ready),
       .flush_req_i     (flush_req),
-      .event_o         (),
-      .status_o        ()
+      .event_o         (events),
+      .status_o        (status)
   );
 
   // DECODE
@@ -207,22 +274,41 @@ module rmr_invariants_env
     commit_req.count = commit_count;
   end
 
-  // EXCEPTION
-  // Named at the commit position after this cycle's commit.
-  logic [  RowBits-1:0] flush_row;
-  logic [CountBits-1:0] flush_slot;
+  // FLUSHES
+  // An exception names the commit position after this cycle's commit. A
+  // mismatch names a bypassed load that is dispatched and not committed by
+  // this cycle's commit.
+  logic [  RowBits-1:0] exception_row;
+  logic [CountBits-1:0] exception_slot;
+  logic                 exception_ok;
+  logic                 mismatch_ok;
+  logic                 load_committing;
 
-  assign flush_row  = u_rat.u_invariants.commit_row_after;
-  assign flush_slot = u_rat.u_invariants.commit_slot_after;
+  assign exception_row  = u_rat.u_invariants.commit_row_after;
+  assign exception_slot = u_rat.u_invariants.commit_slot_after;
 
   always_comb begin
-    flush_valid = flush_valid_i && rst_ni && flush_slot < CountBits'(W)
-        && u_rat.u_invariants.row_dispatched_q[flush_row]
-        && u_rat.u_invariants.rob_q[flush_row][SlotBits'(flush_slot)].valid;
+    exception_ok = exception_slot < CountBits'(W)
+        && u_rat.u_invariants.row_dispatched_q[exception_row]
+        && u_rat.u_invariants.rob_q[exception_row][SlotBits'(exception_slot)].valid;
+    load_committing = u_rat.u_invariants.commit_take
+        && flush_row_i == u_rat.u_invariants.commit_row_q
+        && (CountBits + 1)'(flush_slot_i) < u_rat.u_invariants.commit_end;
+    mismatch_ok = int'(flush_slot_i) < W && int'(flush_row_i) < Rows
+        && u_rat.u_invariants.row_dispatched_q[flush_row_i]
+        && u_rat.u_invariants.rob_q[flush_row_i][flush_slot_i].valid
+        && u_rat.u_invariants.rob_q[flush_row_i][flush_slot_i].bypass && !load_committing;
+    flush_valid = flush_valid_i && rst_ni && (flush_mismatch_i ? mismatch_ok : exception_ok);
     flush_req = '0;
-    flush_req.kind = RmrFlushException;
-    flush_req.row = flush_row;
-    flush_req.slot = SlotBits'(flush_slot);
+    if (flush_mismatch_i) begin
+      flush_req.kind = RmrFlushMismatch;
+      flush_req.row  = flush_row_i;
+      flush_req.slot = flush_slot_i;
+    end else begin
+      flush_req.kind = RmrFlushException;
+      flush_req.row  = exception_row;
+      flush_req.slot = SlotBits'(exception_slot);
+    end
   end
 
   // RESOLVES
@@ -296,5 +382,60 @@ module rmr_invariants_env
       && resolve_req[0].snap_valid;
   assign cover_share_o = u_rat.u_invariants.show_first && u_rat.u_invariants.shown_share != '0;
   assign cover_drain_share_o = u_rat.u_invariants.drained && share_committed_q;
+
+  // A bypass, an accepted mismatch, a referenced counter at its limit, every
+  // entry in use, a trim, a zombie released, a restore of a snapshot captured
+  // before a trim, and an exception with every entry in use.
+  logic                     saturated;
+  logic                     buffer_full;
+  logic [      Entries-1:0] zombie_q = '0;
+  logic [Cfg.Snapshots-1:0] trimmed_q = '0;
+  logic [Cfg.Snapshots-1:0] trimmed_d;
+
+  always_comb begin
+    saturated = 1'b0;
+    for (int k = 0; k < Entries; k++) begin
+      saturated |= u_rat.u_invariants.entry_valid[k]
+          && u_rat.u_invariants.entry_referenced[k] == '1;
+    end
+  end
+
+  assign buffer_full = status.share_used == ShareCountBits'(Entries);
+
+  // The trim event of a cycle comes with the dispatch of the group renamed in
+  // it, so a snapshot shown with the event counts as captured after the trim.
+  always_comb begin
+    trimmed_d = trimmed_q;
+    if (events.trim) trimmed_d = '1;
+    if (u_rat.u_invariants.show_first) begin
+      for (int i = 0; i < W; i++) begin
+        if (u_rat.u_invariants.shown[i].snap_valid)
+          trimmed_d[u_rat.u_invariants.shown[i].snap_id] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    zombie_q  <= u_rat.u_invariants.entry_zombie;
+    trimmed_q <= trimmed_d;
+  end
+
+  always_comb begin
+    cover_bypass_o = 1'b0;
+    for (int i = 0; i < W; i++) cover_bypass_o |= u_rat.u_invariants.shown[i].bypass;
+    cover_bypass_o &= u_rat.u_invariants.show_first;
+  end
+
+  assign cover_mismatch_o = flush_valid && flush_ready && flush_req.kind == RmrFlushMismatch;
+  assign cover_saturated_o = saturated;
+  assign cover_full_o = buffer_full;
+  assign cover_trim_o = events.trim;
+  assign cover_zombie_release_o = |(zombie_q & ~u_rat.u_invariants.entry_zombie);
+  assign cover_restore_after_trim_o = resolve_valid[0] && resolve_ready[0]
+      && resolve_req[0].mispredict && resolve_req[0].snap_valid
+      && trimmed_q[resolve_req[0].snap_id] && !status.recovering && !flush_valid
+      && !(resolve_valid[1] && resolve_req[1].mispredict);
+  assign cover_exception_full_o = flush_valid && flush_ready
+      && flush_req.kind == RmrFlushException && buffer_full;
 
 endmodule

@@ -15,7 +15,7 @@ module rmr_invariants_top
     input logic                               clk_i,
     input logic                               decode_valid_i,
     input logic [        W-1:0]               decode_slot_i,
-    input logic [        W-1:0][         2:0] decode_kind_i,
+    input logic [        W-1:0][         3:0] decode_kind_i,
     input logic [        W-1:0][ArchBits-1:0] decode_rd_i,
     input logic [        W-1:0][ArchBits-1:0] decode_rs1_i,
     input logic [        W-1:0][ArchBits-1:0] decode_rs2_i,
@@ -27,7 +27,10 @@ module rmr_invariants_top
     input logic [          1:0]               resolve_mispredict_i,
     input logic                               commit_valid_i,
     input logic [CountBits-1:0]               commit_count_i,
-    input logic                               flush_valid_i
+    input logic                               flush_valid_i,
+    input logic                               flush_mismatch_i,
+    input logic [  RowBits-1:0]               flush_row_i,
+    input logic [ SlotBits-1:0]               flush_slot_i
 );
 
   logic active;
@@ -44,38 +47,57 @@ module rmr_invariants_top
   logic cover_restore;
   logic cover_share;
   logic cover_drain_share;
+  logic cover_bypass;
+  logic cover_mismatch;
+  logic cover_saturated;
+  logic cover_full;
+  logic cover_trim;
+  logic cover_zombie_release;
+  logic cover_restore_after_trim;
+  logic cover_exception_full;
 
   rmr_invariants_env u_env (
-      .clk_i               (clk_i),
-      .decode_valid_i      (decode_valid_i),
-      .decode_slot_i       (decode_slot_i),
-      .decode_kind_i       (decode_kind_i),
-      .decode_rd_i         (decode_rd_i),
-      .decode_rs1_i        (decode_rs1_i),
-      .decode_rs2_i        (decode_rs2_i),
-      .decode_low_conf_i   (decode_low_conf_i),
-      .dispatch_ready_i    (dispatch_ready_i),
-      .resolve_valid_i     (resolve_valid_i),
-      .resolve_row_i       (resolve_row_i),
-      .resolve_slot_i      (resolve_slot_i),
-      .resolve_mispredict_i(resolve_mispredict_i),
-      .commit_valid_i      (commit_valid_i),
-      .commit_count_i      (commit_count_i),
-      .flush_valid_i       (flush_valid_i),
-      .active_o            (active),
-      .free_or_mapped_ok_o (free_or_mapped_ok),
-      .shared_counts_ok_o  (shared_counts_ok),
-      .alloc_unmapped_ok_o (alloc_unmapped_ok),
-      .drain_lists_ok_o    (drain_lists_ok),
-      .drain_buffer_ok_o   (drain_buffer_ok),
-      .shadow_ok_o         (shadow_ok),
-      .cover_drain_o       (cover_drain),
-      .cover_reuse_o       (cover_reuse),
-      .cover_walk_o        (cover_walk),
-      .cover_exception_o   (cover_exception),
-      .cover_restore_o     (cover_restore),
-      .cover_share_o       (cover_share),
-      .cover_drain_share_o (cover_drain_share)
+      .clk_i                     (clk_i),
+      .decode_valid_i            (decode_valid_i),
+      .decode_slot_i             (decode_slot_i),
+      .decode_kind_i             (decode_kind_i),
+      .decode_rd_i               (decode_rd_i),
+      .decode_rs1_i              (decode_rs1_i),
+      .decode_rs2_i              (decode_rs2_i),
+      .decode_low_conf_i         (decode_low_conf_i),
+      .dispatch_ready_i          (dispatch_ready_i),
+      .resolve_valid_i           (resolve_valid_i),
+      .resolve_row_i             (resolve_row_i),
+      .resolve_slot_i            (resolve_slot_i),
+      .resolve_mispredict_i      (resolve_mispredict_i),
+      .commit_valid_i            (commit_valid_i),
+      .commit_count_i            (commit_count_i),
+      .flush_valid_i             (flush_valid_i),
+      .flush_mismatch_i          (flush_mismatch_i),
+      .flush_row_i               (flush_row_i),
+      .flush_slot_i              (flush_slot_i),
+      .active_o                  (active),
+      .free_or_mapped_ok_o       (free_or_mapped_ok),
+      .shared_counts_ok_o        (shared_counts_ok),
+      .alloc_unmapped_ok_o       (alloc_unmapped_ok),
+      .drain_lists_ok_o          (drain_lists_ok),
+      .drain_buffer_ok_o         (drain_buffer_ok),
+      .shadow_ok_o               (shadow_ok),
+      .cover_drain_o             (cover_drain),
+      .cover_reuse_o             (cover_reuse),
+      .cover_walk_o              (cover_walk),
+      .cover_exception_o         (cover_exception),
+      .cover_restore_o           (cover_restore),
+      .cover_share_o             (cover_share),
+      .cover_drain_share_o       (cover_drain_share),
+      .cover_bypass_o            (cover_bypass),
+      .cover_mismatch_o          (cover_mismatch),
+      .cover_saturated_o         (cover_saturated),
+      .cover_full_o              (cover_full),
+      .cover_trim_o              (cover_trim),
+      .cover_zombie_release_o    (cover_zombie_release),
+      .cover_restore_after_trim_o(cover_restore_after_trim),
+      .cover_exception_full_o    (cover_exception_full)
   );
 
   // CHECKS
@@ -110,6 +132,14 @@ module rmr_invariants_top
       c_restore : cover (cover_restore);
       c_share : cover (cover_share);
       c_drain_share : cover (cover_drain_share);
+      c_bypass : cover (cover_bypass);
+      c_mismatch : cover (cover_mismatch);
+      c_saturated : cover (cover_saturated);
+      c_full : cover (cover_full);
+      c_trim : cover (cover_trim);
+      c_zombie_release : cover (cover_zombie_release);
+      c_restore_after_trim : cover (cover_restore_after_trim);
+      c_exception_full : cover (cover_exception_full);
     end
   end
 

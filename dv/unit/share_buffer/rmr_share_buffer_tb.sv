@@ -7,10 +7,10 @@ module rmr_share_buffer_tb;
   localparam int unsigned FirstReset = 9000;
   localparam int unsigned SecondReset = 19000;
 
-  // The default build, then the formal build, whose four entries fill at once and which has no
-  // memory bypassing and so must never make a zombie.
+  // The default build, then the sizes of the formal build with move elimination alone, whose
+  // four entries fill at once and which has no memory bypassing and so must never make a zombie.
   function automatic rmr_cfg_t env_cfg(int unsigned env);
-    return (env == 0) ? RmrCfgDefault : RmrCfgFormal;
+    return (env == 0) ? RmrCfgDefault : rmr_with_features(RmrCfgFormal, 1'b1, 1'b0);
   endfunction
 
   // CLOCK, RESET AND SEED
