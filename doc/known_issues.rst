@@ -9,10 +9,24 @@ reason given here are listed in ``dv/tests/known_failures.list``, so that
 Checks not built or outside CI
 ------------------------------
 
-- ``make formal`` proves the register invariants by bounded model checking
-  only, at depths of 9 to 13 cycles from reset, and no proof is by
-  induction. Counter saturation and trim need more cycles than these
-  depths. It runs outside CI, as does ``make coverage``.
+- ``make formal`` checks the register invariants by bounded model checking
+  only, at depths of 10 and 11 cycles from reset (see the test plan,
+  Register invariants). Trim and zombie release are first reached at step
+  10, within ``alloc_unmapped`` only, and the restore after a trim and the
+  drains after commits at steps 11 and 12, beyond every depth. Each further
+  cycle costs several times the solver time of the one before, so deeper
+  runs did not fit. ``make formal`` took 62 minutes with two jobs, 61 of
+  them in ``shared_counts``, and runs outside CI, as does ``make
+  coverage``.
+- No proof is by induction. k-induction of ``shared_counts`` (SymbiYosys
+  mode prove, depth 6) fails in its induction step, from a state that no
+  trace from reset reaches: nothing ties the checker's shadow of the µops
+  in flight to the rename log, the map, the free-list heads and the
+  snapshots, and those strengthening invariants are not written. A PDR run
+  of the same property did not converge in eight minutes.
+- ``make mutants-equiv`` was not run again after the formal build gained
+  memory bypass, so its results for M03, M06, M28 and M31 in that build
+  are of the earlier configuration.
 - ``make coverage`` runs outside CI. It measures the default and plain
   builds only. Left unreached in both are the arm of the free list's
   pointer distance for two pointers on the same lap (two points), and in
@@ -100,9 +114,16 @@ Weaknesses
   dispatched, so the model cannot see its bypass register. Where an older
   producer in flight holds p0 as its value, the model accepts either length
   of the share walk.
-- The formal build has no memory bypass, so ``make formal`` proves nothing
-  about bypass shares or zombies. The invariant checker bound into every
-  simulation does count bypass shares.
+- The proofs replace the bypass predictor by a free choice of its lookup
+  result in every cycle, so they say nothing about the predictor itself,
+  which only its unit testbench checks. Their environment writes register
+  fields with the upper bits zero, so it never gives the formal build a
+  field whose upper bits differ from its low bits. The harness runs of the
+  formal build do, and found that the load search tested all five bits of
+  rd where that build reads two.
+- A zombie that is never released is not caught by the drain checks,
+  because a drain waits for the last zombie as the specification states.
+  The free-list checks of the harness at the end of each run would see it.
 - Mutants cover the predictor (three rows in CI, M37 waived because it
   edits only the text of an elaboration check) but no row lies in the
   bypass path of the pipeline or the training request of commit, which

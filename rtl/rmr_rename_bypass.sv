@@ -14,7 +14,8 @@ module rmr_rename_bypass
     localparam int unsigned RowBits       = rmr_row_bits(Cfg),
     localparam int unsigned SlotBits      = rmr_slot_bits(Cfg),
     localparam int unsigned CountBits     = rmr_count_bits(Cfg),
-    localparam int unsigned AgeBits       = rmr_row_count_bits(Cfg)
+    localparam int unsigned AgeBits       = rmr_row_count_bits(Cfg),
+    localparam int unsigned ArchBits      = rmr_arch_bits(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -124,8 +125,9 @@ module rmr_rename_bypass
       logic [14:0] insn;  // funct3, rd and opcode
       logic        eligible;
       insn = incoming_i.slot[i].insn[14:0];
+      // Narrow builds read only the low bits of rd, as the decoder does
       eligible = (insn[14:12] == 3'b011)
-               & (((insn[6:0] == 7'b0000011) & (insn[11:7] != '0)) | (insn[6:0] == 7'b0000111));
+               & (((insn[6:0] == 7'b0000011) & (insn[7+:ArchBits] != '0)) | (insn[6:0] == 7'b0000111));
       if (incoming_i.slot[i].valid && eligible) begin
         load_found      = 1'b1;
         load_found_slot = SlotBits'(i);
