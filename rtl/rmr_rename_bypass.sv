@@ -122,12 +122,14 @@ module rmr_rename_bypass
     load_found_slot = '0;
     lookup_pc_o     = '0;
     for (int i = W - 1; i >= 0; i--) begin
-      logic [14:0] insn;  // funct3, rd and opcode
-      logic        eligible;
-      insn = incoming_i.slot[i].insn[14:0];
-      // Narrow builds read only the low bits of rd, as the decoder does
-      eligible = (insn[14:12] == 3'b011)
-               & (((insn[6:0] == 7'b0000011) & (insn[7+:ArchBits] != '0)) | (insn[6:0] == 7'b0000111));
+      logic [         6:0] opcode;
+      logic [         2:0] funct3;
+      logic [ArchBits-1:0] rd;  // narrow builds read only the low bits, as the decoder does
+      logic                eligible;
+      opcode = incoming_i.slot[i].insn[6:0];
+      funct3 = incoming_i.slot[i].insn[14:12];
+      rd = incoming_i.slot[i].insn[7+:ArchBits];
+      eligible = (funct3 == 3'b011) & (((opcode == 7'b0000011) & (rd != '0)) | (opcode == 7'b0000111));
       if (incoming_i.slot[i].valid && eligible) begin
         load_found      = 1'b1;
         load_found_slot = SlotBits'(i);
