@@ -93,6 +93,12 @@ Targets missed
 Weaknesses
 ----------
 
+- ``mispredict_moves`` no longer reaches its cover point
+  ``restore_counts_equal`` (a restore that leaves ``committed`` equal to
+  ``referenced``), and fails on it. Entries shared only by moves now trim
+  as soon as an overwrite commits, so an entry seldom holds ``committed``
+  at a restore in that run. ``mixed_sort`` still reaches the point and
+  requires it.
 - Bypass weaknesses found by the review of its plan: a reload of a
   loop-invariant value chains every bypass onto one register, which
   saturates, and no hint pre-declines a bypass (design review BY-9).
