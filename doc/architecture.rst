@@ -205,9 +205,11 @@ gets its rank in its group. A request that matches an entry is declined for
 saturation when its rank exceeds the entry's headroom (the complement of
 ``referenced``, because the limit is all ones). Registers without an entry
 are counted in slot order of their first request, and the ones past the
-entries free at the start of the cycle are declined as full. The declines
-depend only on the requests and on registered state, so the pipeline's
-completion can wait for them. When the group completes, each new register
+entries free at the start of the cycle are declined as full. Each entry
+tests every rank against its own counter, and the free count gives a test
+for each rank among the new registers, both from registered state, so the
+matches only steer short selects. The declines depend only on the requests
+and on registered state, so the pipeline's completion can wait for them. When the group completes, each new register
 takes the free entry whose rank among the free entries equals its own rank.
 
 The walk's decrements use the same match ports, because the pipeline is
@@ -254,12 +256,17 @@ cover, is renamed as an ordinary µop from the start. Needs are counted by
 root: the offers of one root need one entry, and none if the root's
 mapping carries a shared hint, which the map table keeps beside the
 saturation hint. R2 offers the rest to the buffer and completes whatever
-the buffer declines. Each slot that can take a register has W + 1
-candidates, the window entry at its rank plus each count of declines
-below it, formed early in ``rmr_rename_r2``. The declines pick one late,
-so a declined move takes a register in slot order in the same cycle, the
-later allocations of its class move up by one, and an operand whose chain
-passed a declined move reads the youngest such move's register. The pops
+the buffer declines. R1 hands over the root slot of each move decoded,
+so the register named in an offer passes a single select from the window.
+Each slot that can take a register has W + 1 candidates, the window entry
+at its rank plus each count of declines below it, formed early in
+``rmr_rename_r2``. The declines pick one late, so a declined move takes a
+register in slot order in the same cycle, the later allocations of its
+class move up by one, and an operand whose chain passed a declined move
+reads the youngest such move's register. Every operand and destination is
+one select over the final registers of the slots, the bypass value and its
+early root, and the bypass value itself picks among candidates formed
+before the declines. The pops
 are the early count plus the declines, which the free lists take through
 a late one-hot select. The register stall reserves one register for each
 offered share, so the window always covers the declines.
@@ -337,7 +344,10 @@ row of the group completing R2 in that cycle is read from the last-group
 register next cycle. Any other row is read from the rename log in R1, whole,
 and registered. R1 drops the bypass when the slot has the wrong kind or
 class, or is no longer in flight as seen in R1. R2 makes the flight test
-again in each cycle it offers the share.
+again in each cycle it offers the share. The test is made a cycle ahead,
+on the next commit position, rows in flight and row lengths of the rename
+log, and registered, so the offers leave flops. An assertion compares it
+with the test on the state of the cycle.
 
 The rename log keeps, for each row, the provider, its confidence, the
 distance, and a mismatch mark that is set on the first group after a bypass

@@ -41,16 +41,16 @@ Targets missed
   trim. A decline costs no cycle, so the rename rate is not affected:
   ``throughput_move_loop`` renames 6.000 µops a cycle with 1,369 moves
   eliminated, in both builds with move elimination.
-- Area ratio. The default build (move elimination and bypass) is 1.435
-  times the plain build in ``make synth`` (19,115 against 13,321 µm²),
+- Area ratio. The default build (move elimination and bypass) is 1.477
+  times the plain build in ``make synth`` (19,664 against 13,309 µm²),
   against at most 1.2. The architecture's area budget splits the 2,660 µm²
   that the target allows by part, and every part but the RAM macros is
   over its budget. Against the plain build the default build adds the
-  sharing buffer (2,813 against 1,100 µm²), the predictor's logic (149
-  against 100), the rename log (885 against 330), the pipeline's bypass,
-  share, chain and replay logic (797 against 300), the commit map's
-  training request (248 against 70), the map table's hints (115 against
-  30) and recovery (59 against 18). The buffer alone is about
+  sharing buffer (2,945 against 1,100 µm²), the predictor's logic (148
+  against 100), the rename log (869 against 330), the pipeline's bypass,
+  share, chain and decline logic (924 against 300), the commit map's
+  training request (261 against 70), the map table's hints (239 against
+  30) and recovery (58 against 18). The buffer alone is about
   twice its budget in the architecture: its 13 match ports of 32 entries,
   the trim with the retired and bias counters, and the snapshot counters.
   The log's remaining cost is mostly storage that the features read: 252
@@ -58,19 +58,23 @@ Targets missed
   their write enables and read selects. The commit map's is mostly the six
   slots' PC and address fields held through C1 and the two request
   registers, which keep training in the cycle after C2.
-- Timing of the default build. ``make synth`` gives -377 ps at the slow
-  corner, from the R2 bypass register through the bypassed slot's share
-  offer, the buffer's decline and the completion of R2 back into the
-  buffer's free-entry count. The R2 groups of the architecture's estimates
-  miss on this path too (-228 ps), while R1 and C2 meet (+204 and
-  +207 ps). Synthesis of small changes moves the worst path by 100 ps or
-  more, so the figure is that of the landed RTL only. It was -90 ps before
-  the rename log and the commit map were made smaller, although no changed
-  logic lies on the path, and -16 ps before the replay logic moved into
-  its own module. Two attempts in the buffer (a table of free entries
-  in place of the rank ripple, landed, and registered counts for both
-  outcomes of the group, not landed) did not close it. The plain build
-  meets 400 MHz with +295 ps.
+- Timing of the default build. ``make synth`` gives -112.8 ps at the slow
+  corner, from R2's rank of slot 4 through the early register of an offer,
+  the buffer's decline and the destination select back into the buffer's
+  new-entry tag. By group: ``r1`` -93.5 ps (decode, the move chains and
+  the entry needs into the pop count of the group), ``r1_map_read``
+  +20.8, ``r1_forward`` +0.1, ``r2``, ``r2_assign`` and ``r2_free_lists``
+  -70.1 (through the decline into the free list's read rows), ``r2_map``
+  -18.8, ``r2_log`` +23.1, ``r2_dispatch`` +190.7 and ``recovery_walk``
+  -7.1. The flight test of R2 is registered a cycle ahead, the root slots
+  of the moves come decoded from R1 and the operands of R2 are single
+  selects, which took ``r2`` from -133 to +26.5 ps in one run. The full
+  test of the buffer, which now compares the count of new registers below
+  a port with the free count, puts an adder on the decline and gave the
+  figures above. Synthesis of small changes moves the worst path by 100 ps
+  or more (the decode of R1 alone by 200 ps between two runs), so the
+  figures are those of the landed RTL only. The plain build meets 400 MHz
+  with +250.5 ps.
 - ``bypass_mismatch_store_reload`` makes 65 bypasses against the 100 that
   the test asks. The figure is the test's own estimate, not a requirement.
   With random group cuts the trained distance keeps changing, so fewer
@@ -92,6 +96,11 @@ Weaknesses
   and load groups back to back, and without a replay cycle the load group
   completes before the store's row can commit. The test needs a gap
   between the two groups to reach the case again.
+- The harness run ``mispredict_moves`` does not reach its cover point
+  ``restore_counts_equal`` (a restore that leaves a shared register's live
+  mappings as they were before the branch) in its 15,039 cycles, and
+  reports no other fault. The RTL before the registered flight test misses
+  the point with the same counts. The cause has not been looked into.
 - Which loads are bypassed is taken from the block and checked against the
   rules, not predicted: the model does not hold the predictor's tables.
   The predictor is checked cycle by cycle against its own model only in
@@ -107,7 +116,7 @@ Weaknesses
   edits only the text of an elaboration check) but no row lies in the
   bypass path of the pipeline or the training request of commit, which
   were written after the rows were drawn.
-- ``rmr_rename_pipe.sv`` holds about 660 lines of logic before its
+- ``rmr_rename_pipe.sv`` holds about 680 lines of logic before its
   assertions, past the house limit of about 600, although the bypass, the
   R2 assignment, the dispatch register and the events already sit in modules
   of their own.

@@ -456,11 +456,13 @@ module rmr_map_table
     else $error("a shared hint survives a restore or copy");
 
     for (genvar n = 1; n < IntArch; n++) begin : gen_int_entry
+      logic written_shared;  // the youngest write of the entry carries the hint
+      assign written_shared = |(youngest(int_write_hit[n]) & write_shared_i);
+
       a_shared_follows_writer :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        |int_write_hit[n] |=> gen_shared.int_shared_q[n]
-                              == $past(
-          |(youngest(int_write_hit[n]) & write_shared_i)
+        |int_write_hit[n] |=> gen_shared.int_shared_q[n] == $past(
+          written_shared
       ))
       else $error("x%0d has a shared hint other than its last writer's", n);
 
@@ -471,11 +473,13 @@ module rmr_map_table
     end
 
     for (genvar n = 0; n < FpArch; n++) begin : gen_fp_entry
+      logic written_shared;  // the youngest write of the entry carries the hint
+      assign written_shared = |(youngest(fp_write_hit[n]) & write_shared_i);
+
       a_shared_follows_writer :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        |fp_write_hit[n] |=> gen_shared.fp_shared_q[n]
-                             == $past(
-          |(youngest(fp_write_hit[n]) & write_shared_i)
+        |fp_write_hit[n] |=> gen_shared.fp_shared_q[n] == $past(
+          written_shared
       ))
       else $error("f%0d has a shared hint other than its last writer's", n);
 

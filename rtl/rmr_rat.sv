@@ -256,14 +256,17 @@ module rmr_rat
   logic        [       RowBits-1:0]                tail_row;
   logic                                            row_avail;
   logic        [  RowCountBits-1:0]                rows_used;
+  logic        [  RowCountBits-1:0]                rows_used_next;
   logic        [       RowBits-1:0]                commit_row;
   logic        [     CountBits-1:0]                commit_slot;
+  logic        [     CountBits-1:0]                commit_slot_next;
   logic        [       RowBits-1:0]                c1_row;
   log_entry_t  [             W-1:0]                c1_entry;
   logic        [       RowBits-1:0]                walk_row;
   logic        [       RowBits-1:0]                walk_row_next;
   log_entry_t  [             W-1:0]                walk_entry;
   logic        [   Cfg.RobRows-1:0][CountBits-1:0] row_len;
+  logic        [   Cfg.RobRows-1:0][CountBits-1:0] row_len_next;
   logic                                            cut;
   logic        [       RowBits-1:0]                cut_row;
   logic        [     CountBits-1:0]                cut_len;
@@ -424,6 +427,9 @@ module rmr_rat
       .commit_row_i        (commit_row),
       .commit_slot_i       (commit_slot),
       .row_len_i           (row_len),
+      .rows_used_next_i    (rows_used_next),
+      .commit_slot_next_i  (commit_slot_next),
+      .row_len_next_i      (row_len_next),
       .kill_i              (rec_kill),
       .rec_busy_i          (rec_busy),
       .rec_busy_next_i     (rec_busy_next),
@@ -526,33 +532,36 @@ module rmr_rat
       .log_entry_t(log_entry_t),
       .pred_info_t(pred_info_t)
   ) u_rename_log (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .alloc_i         (log_alloc),
-      .alloc_len_i     (log_alloc_len),
-      .alloc_entry_i   (log_alloc_entry),
-      .alloc_pred_i    (log_alloc_pred),
-      .tail_row_o      (tail_row),
-      .row_avail_o     (row_avail),
-      .rows_used_o     (rows_used),
-      .commit_i        (commit_valid_i & commit_ready_o),
-      .commit_count_i  (commit_req_i.count),
-      .commit_row_o    (commit_row),
-      .commit_slot_o   (commit_slot),
-      .commit_seq_row_o(commit_seq_row),
-      .c1_row_i        (c1_row),
-      .c1_entry_o      (c1_entry),
-      .c1_pred_o       (c1_pred),
-      .prod_row_i      (prod_row),
-      .prod_entry_o    (prod_entry),
-      .walk_row_i      (walk_row),
-      .walk_row_next_i (walk_row_next),
-      .walk_entry_o    (walk_entry),
-      .row_len_o       (row_len),
-      .row_share_o     (row_share),
-      .cut_i           (cut),
-      .cut_row_i       (cut_row),
-      .cut_len_i       (cut_len)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .alloc_i           (log_alloc),
+      .alloc_len_i       (log_alloc_len),
+      .alloc_entry_i     (log_alloc_entry),
+      .alloc_pred_i      (log_alloc_pred),
+      .tail_row_o        (tail_row),
+      .row_avail_o       (row_avail),
+      .rows_used_o       (rows_used),
+      .rows_used_next_o  (rows_used_next),
+      .commit_i          (commit_valid_i & commit_ready_o),
+      .commit_count_i    (commit_req_i.count),
+      .commit_row_o      (commit_row),
+      .commit_slot_o     (commit_slot),
+      .commit_slot_next_o(commit_slot_next),
+      .commit_seq_row_o  (commit_seq_row),
+      .c1_row_i          (c1_row),
+      .c1_entry_o        (c1_entry),
+      .c1_pred_o         (c1_pred),
+      .prod_row_i        (prod_row),
+      .prod_entry_o      (prod_entry),
+      .walk_row_i        (walk_row),
+      .walk_row_next_i   (walk_row_next),
+      .walk_entry_o      (walk_entry),
+      .row_len_o         (row_len),
+      .row_len_next_o    (row_len_next),
+      .row_share_o       (row_share),
+      .cut_i             (cut),
+      .cut_row_i         (cut_row),
+      .cut_len_i         (cut_len)
   );
 
   // COMMIT

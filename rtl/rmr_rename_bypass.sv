@@ -59,19 +59,21 @@ module rmr_rename_bypass
     output stage_byp_t         byp_o,
     output logic       [W-1:0] predicted_o,  // the load with a confident prediction
     output logic       [W-1:0] bypass_o,     // the load taking a value register
+    output logic               take_o,       // the same, for any slot
 
     // R2
     input stage_byp_t r2_byp_i,
+    input stage_byp_t r2_byp_next_i,  // the bypass R2 holds in the next cycle
+    input logic [AgeBits-1:0] rows_used_next_i,
+    input logic [CountBits-1:0] commit_slot_next_i,
+    input logic [Cfg.RobRows-1:0][CountBits-1:0] row_len_next_i,
     input logic [RowBits-1:0] r2_row_i,
     input logic r2_complete_i,
-    input logic [PregBits-1:0] value_alloc_i,  // ranked in R1
-    input logic [PregBits-1:0] value_final_alloc_i,  // after the declines
     input logic [W-1:0][PregBits-1:0] last_preg_i,
     input logic [W-1:0][PregBits-1:0] store_data_i,
     input logic [W-1:0][PregBits-1:0] dest_preg_i,
     output logic r2_in_flight_o,
-    output logic [PregBits-1:0] value_preg_o,
-    output logic [PregBits-1:0] value_final_o,
+    output logic [PregBits-1:0] value_outside_o,  // value register not allocated in the group
     output logic [W-1:0] byp_here_o,  // the kept bypass, one-hot
     output logic byp_zero_o  // its value register is p0
 );
@@ -270,7 +272,8 @@ module rmr_rename_bypass
     end
     found                 = same_group ? same_ok : last_group ? last_ok : log_ok;
     zero                  = same_group ? same_zero : ~last_group & log_zero;
-    take                  = predicted & found & (zero | hinted | fits_i);
+    // The fit test comes last from the count of the moves
+    take                  = (predicted & found & (zero | hinted)) | (predicted & found & fits_i);
 
     byp_o                 = '0;
     byp_o.elim            = take;
@@ -310,17 +313,38 @@ module rmr_rename_bypass
     end
   end
 
+  assign take_o = take;
+
   // R2 FLIGHT TEST
-  // Every input is a register, so the test stays off the late buffer
-  // decline. The load's row is the tail, which only this group moves.
-  logic [CountBits-1:0] r2_len;
+  // The test is made a cycle ahead on the next state of the commit position
+  // and the rows, and registered, so the offers of R2 leave their flops
+  // settled. The load's row is the tail, so its age is the number of rows in
+  // flight.
+  logic [CountBits-1:0] next_len;
+  logic                 in_flight_q;
 
   always_comb begin
-    r2_len = '0;
+    next_len = '0;
     for (int row = 0; row < Rows; row++) begin
-      r2_len |= row_len_i[row] & {CountBits{r2_byp_i.prod_row == RowBits'(row)}};
+      next_len |= row_len_next_i[row] & {CountBits{r2_byp_next_i.prod_row == RowBits'(row)}};
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= 1'b0;
+    end else begin
+      in_flight_q <= in_flight(
+          RowBits'(r2_byp_next_i.distance),
+          rows_used_next_i,
+          r2_byp_next_i.prod_slot,
+          commit_slot_next_i,
+          next_len
+      );
+    end
+  end
+
+  assign r2_in_flight_o = in_flight_q;
 
   // R2 VALUE
   logic [W-1:0][PregBits-1:0] last_value_q;
@@ -344,16 +368,29 @@ module rmr_rename_bypass
     end
   end
 
-  assign value_preg_o = value_alloc_i | value_outside;
-  assign value_final_o = value_final_alloc_i | value_outside;
+  assign value_outside_o = value_outside;
 
   assign byp_zero_o = r2_byp_i.zero;
 
   // Only the kinds and classes of R2, and the producer of its bypass, are read here.
   logic unused_fields;
-  assign unused_fields = ^{r2_group_i, r2_byp_i, prod_entry_i, incoming_i};
+  assign unused_fields = ^{r2_group_i, r2_byp_i, r2_byp_next_i, prod_entry_i, incoming_i, r2_row_i};
 
-  assign r2_in_flight_o = in_flight(
+  // ASSERTIONS
+  // The registered flight test equals the test on the state of this cycle
+  logic [CountBits-1:0] r2_len;
+
+  always_comb begin
+    r2_len = '0;
+    for (int row = 0; row < Rows; row++) begin
+      r2_len |= row_len_i[row] & {CountBits{r2_byp_i.prod_row == RowBits'(row)}};
+    end
+  end
+
+  a_flight_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r2_valid_i && r2_byp_i.elim && r2_byp_i.outside
+    |-> in_flight_q == in_flight(
       RowBits'(r2_byp_i.distance),
       load_age(
           r2_row_i, commit_row_i, ~row_avail_i
@@ -361,9 +398,9 @@ module rmr_rename_bypass
       r2_byp_i.prod_slot,
       commit_slot_i,
       r2_len
-  );
+  ))
+  else $error("flight test made a cycle ahead differs from this cycle's");
 
-  // ASSERTIONS
   a_no_bypass_after_mismatch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mismatch_i |=> no_bypass_q)
   else $error("mismatch did not block the next bypass");

@@ -20,11 +20,13 @@ module rmr_rename_log
     output logic       [     RowBits-1:0] tail_row_o,
     output logic                          row_avail_o,
     output logic       [RowCountBits-1:0] rows_used_o,
+    output logic       [RowCountBits-1:0] rows_used_next_o,
 
     input  logic                      commit_i,
     input  logic [     CountBits-1:0] commit_count_i,
     output logic [       RowBits-1:0] commit_row_o,
     output logic [     CountBits-1:0] commit_slot_o,
+    output logic [     CountBits-1:0] commit_slot_next_o,
     output logic [Cfg.SeqRowBits-1:0] commit_seq_row_o,
 
     input  logic       [RowBits-1:0] c1_row_i,
@@ -38,6 +40,7 @@ module rmr_rename_log
     input  logic       [    RowBits-1:0]                walk_row_next_i,
     output log_entry_t [          W-1:0]                walk_entry_o,
     output logic       [Cfg.RobRows-1:0][CountBits-1:0] row_len_o,
+    output logic       [Cfg.RobRows-1:0][CountBits-1:0] row_len_next_o,
     output logic       [Cfg.RobRows-1:0]                row_share_o,
 
     input logic                 cut_i,
@@ -131,6 +134,7 @@ module rmr_rename_log
   slot_entry_t [Rows-1:0][W-1:0] entry_q;  // data, not reset
   row_pred_t [Rows-1:0] pred_q;  // data, not reset
   logic [Rows-1:0][CountBits-1:0] len_q;
+  logic [Rows-1:0][CountBits-1:0] len_d;
   logic [RowBits-1:0] tail_q;
   logic [RowBits-1:0] commit_row_q;
   logic [CountBits-1:0] commit_slot_q;
@@ -257,13 +261,20 @@ module rmr_rename_log
     assign alloc_here = alloc_i && (tail_q == RowBits'(row));
     assign cut_here   = cut_i && (cut_row_i == RowBits'(row));
 
+    always_comb begin
+      len_d[row] = len_q[row];
+      if (alloc_here) begin
+        len_d[row] = alloc_len_i;
+      end else if (cut_here) begin
+        len_d[row] = cut_len_i;
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         len_q[row] <= '0;
-      end else if (alloc_here) begin
-        len_q[row] <= alloc_len_i;
-      end else if (cut_here) begin
-        len_q[row] <= cut_len_i;
+      end else begin
+        len_q[row] <= len_d[row];
       end
     end
 
@@ -301,12 +312,17 @@ module rmr_rename_log
   end
 
   // OUTPUTS
-  assign tail_row_o    = tail_q;
-  assign row_avail_o   = in_flight_q != RowCountBits'(Rows);
-  assign rows_used_o   = in_flight_q;
-  assign commit_row_o  = commit_row_q;
-  assign commit_slot_o = commit_slot_q;
-  assign row_len_o     = len_q;
+  assign tail_row_o         = tail_q;
+  assign row_avail_o        = in_flight_q != RowCountBits'(Rows);
+  assign rows_used_o        = in_flight_q;
+  assign commit_row_o       = commit_row_q;
+  assign commit_slot_o      = commit_slot_q;
+  assign row_len_o          = len_q;
+
+  // Next state, for the flight test that R2 registers a cycle ahead
+  assign rows_used_next_o   = in_flight_d;
+  assign commit_slot_next_o = commit_slot_d;
+  assign row_len_next_o     = len_d;
 
   // READS
   // The reads are AND-OR selects, so an index past the last row reads zero instead of an

@@ -18,7 +18,8 @@ module rmr_rename_pipe
     localparam int unsigned CountBits      = rmr_count_bits(Cfg),
     localparam int unsigned SnapBits       = rmr_snap_bits(Cfg),
     localparam int unsigned ShareCountBits = rmr_share_count_bits(Cfg),
-    localparam int unsigned DistBits       = rmr_dist_bits(Cfg)
+    localparam int unsigned DistBits       = rmr_dist_bits(Cfg),
+    localparam int unsigned RowCountBits   = rmr_row_count_bits(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -91,15 +92,18 @@ module rmr_rename_pipe
     output logic [     SnapBits-1:0] snap_capture_id_o,
     output logic [     SlotBits-1:0] snap_capture_slot_o,
 
-    output logic                                        log_alloc_o,
-    output logic       [  CountBits-1:0]                log_alloc_len_o,
-    output log_entry_t [          W-1:0]                log_alloc_entry_o,
-    output pred_info_t                                  log_alloc_pred_o,
-    input  logic       [    RowBits-1:0]                tail_row_i,
-    input  logic                                        row_avail_i,
-    input  logic       [    RowBits-1:0]                commit_row_i,
-    input  logic       [  CountBits-1:0]                commit_slot_i,
-    input  logic       [Cfg.RobRows-1:0][CountBits-1:0] row_len_i,
+    output logic                                         log_alloc_o,
+    output logic       [   CountBits-1:0]                log_alloc_len_o,
+    output log_entry_t [           W-1:0]                log_alloc_entry_o,
+    output pred_info_t                                   log_alloc_pred_o,
+    input  logic       [     RowBits-1:0]                tail_row_i,
+    input  logic                                         row_avail_i,
+    input  logic       [     RowBits-1:0]                commit_row_i,
+    input  logic       [   CountBits-1:0]                commit_slot_i,
+    input  logic       [ Cfg.RobRows-1:0][CountBits-1:0] row_len_i,
+    input  logic       [RowCountBits-1:0]                rows_used_next_i,
+    input  logic       [   CountBits-1:0]                commit_slot_next_i,
+    input  logic       [ Cfg.RobRows-1:0][CountBits-1:0] row_len_next_i,
 
     input logic kill_i,
     input logic rec_busy_i,
@@ -165,6 +169,8 @@ module rmr_rename_pipe
     logic                       predecline_full;
     logic [Operands-1:0][W-1:0] chain;                 // kept moves the operand passed through
     logic                       on_load;               // root is the load of the group's bypass
+    logic [W-1:0]               root_pick;             // root allocated by this slot of the group
+    logic [W-1:0]               last_pick;             // root from this slot of the last group
   } move_slot_t;
 
   typedef struct packed {move_slot_t [W-1:0] slot;} stage_move_t;
@@ -260,7 +266,9 @@ module rmr_rename_pipe
   stage_move_t r2_move_q;
   stage_byp_t r1_byp;
   stage_byp_t r2_byp_q;
+  stage_byp_t r2_byp_next;  // the bypass R2 holds in the next cycle
   logic [W-1:0] r1_bypass;
+  logic r1_take;  // the bypass is made, in whichever slot
   logic [W-1:0] r2_zero;  // p0 results of R2 that its move state does not show
   logic [W-1:0] value_link;
   logic [W-1:0] value_last;
@@ -274,10 +282,8 @@ module rmr_rename_pipe
   logic [W-1:0][PregBits-1:0] store_data;  // rs2 of each slot of R2
   logic [W-1:0][PregBits-1:0] dest_preg;  // final register of the destination
   logic [W-1:0] byp_here;  // the bypass made in R1, one-hot
-  logic [PregBits-1:0] value_preg;  // ranked in R1, for the buffer match
+  logic [PregBits-1:0] value_outside;  // value register not allocated in the group
   logic [PregBits-1:0] value_final;
-  logic [PregBits-1:0] value_alloc;  // value register allocated in the group
-  logic [PregBits-1:0] value_alloc_final;
   logic byp_zero;  // value register p0
 
   function automatic logic [RowBits-1:0] next_row(logic [RowBits-1:0] row);
@@ -318,6 +324,7 @@ module rmr_rename_pipe
       .bypass_fits_o       (bypass_fits),
       .predicted_i         (r1_predicted),
       .bypass_i            (r1_bypass),
+      .bypass_take_i       (r1_take),
       .group_o             (r1_result),
       .move_o              (r1_move)
   );
@@ -332,53 +339,55 @@ module rmr_rename_pipe
         .log_entry_t  (log_entry_t),
         .pred_info_t  (pred_info_t)
     ) u_bypass (
-        .clk_i              (clk_i),
-        .rst_ni             (rst_ni),
-        .incoming_i         (incoming),
-        .r1_load_i          (r1_load),
-        .kill_i             (kill_i),
-        .mismatch_i         (mismatch_i),
-        .lookup_o           (lookup_o),
-        .lookup_first_o     (lookup_first_o),
-        .lookup_load_o      (lookup_load_o),
-        .lookup_pc_o        (lookup_pc_o),
-        .lookup_history_o   (lookup_history_o),
-        .dec_i              (r1_dec_i),
-        .value_link_i       (value_link),
-        .value_last_i       (value_last),
-        .value_slot_i       (value_slot),
-        .value_map_preg_i   (value_map_preg),
-        .value_zero_i       (value_zero),
-        .value_shared_i     (value_shared),
-        .fits_i             (bypass_fits),
-        .r2_valid_i         (r2_valid_q),
-        .r2_group_i         (r2_q),
-        .pred_valid_i       (pred_valid_i),
-        .pred_confident_i   (pred_confident_i),
-        .pred_info_i        (pred_info_i),
-        .pred_row_i         (pred_row_i),
-        .prod_entry_i       (prod_entry_i),
-        .r1_row_i           (r1_row_o),
-        .row_avail_i        (row_avail_i),
-        .commit_row_i       (commit_row_i),
-        .commit_slot_i      (commit_slot_i),
-        .row_len_i          (row_len_i),
-        .byp_o              (r1_byp),
-        .predicted_o        (r1_predicted),
-        .bypass_o           (r1_bypass),
-        .r2_byp_i           (r2_byp_q),
-        .r2_row_i           (tail_row_i),
-        .r2_complete_i      (r2_complete),
-        .value_alloc_i      (value_alloc),
-        .value_final_alloc_i(value_alloc_final),
-        .last_preg_i        (last_preg_q),
-        .store_data_i       (store_data),
-        .dest_preg_i        (dest_preg),
-        .r2_in_flight_o     (r2_in_flight),
-        .value_preg_o       (value_preg),
-        .value_final_o      (value_final),
-        .byp_here_o         (byp_here),
-        .byp_zero_o         (byp_zero)
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .incoming_i        (incoming),
+        .r1_load_i         (r1_load),
+        .kill_i            (kill_i),
+        .mismatch_i        (mismatch_i),
+        .lookup_o          (lookup_o),
+        .lookup_first_o    (lookup_first_o),
+        .lookup_load_o     (lookup_load_o),
+        .lookup_pc_o       (lookup_pc_o),
+        .lookup_history_o  (lookup_history_o),
+        .dec_i             (r1_dec_i),
+        .value_link_i      (value_link),
+        .value_last_i      (value_last),
+        .value_slot_i      (value_slot),
+        .value_map_preg_i  (value_map_preg),
+        .value_zero_i      (value_zero),
+        .value_shared_i    (value_shared),
+        .fits_i            (bypass_fits),
+        .r2_valid_i        (r2_valid_q),
+        .r2_group_i        (r2_q),
+        .pred_valid_i      (pred_valid_i),
+        .pred_confident_i  (pred_confident_i),
+        .pred_info_i       (pred_info_i),
+        .pred_row_i        (pred_row_i),
+        .prod_entry_i      (prod_entry_i),
+        .r1_row_i          (r1_row_o),
+        .row_avail_i       (row_avail_i),
+        .commit_row_i      (commit_row_i),
+        .commit_slot_i     (commit_slot_i),
+        .row_len_i         (row_len_i),
+        .byp_o             (r1_byp),
+        .predicted_o       (r1_predicted),
+        .bypass_o          (r1_bypass),
+        .take_o            (r1_take),
+        .r2_byp_i          (r2_byp_q),
+        .r2_byp_next_i     (r2_byp_next),
+        .rows_used_next_i  (rows_used_next_i),
+        .commit_slot_next_i(commit_slot_next_i),
+        .row_len_next_i    (row_len_next_i),
+        .r2_row_i          (tail_row_i),
+        .r2_complete_i     (r2_complete),
+        .last_preg_i       (last_preg_q),
+        .store_data_i      (store_data),
+        .dest_preg_i       (dest_preg),
+        .r2_in_flight_o    (r2_in_flight),
+        .value_outside_o   (value_outside),
+        .byp_here_o        (byp_here),
+        .byp_zero_o        (byp_zero)
     );
   end else begin : gen_no_bypass
     assign lookup_o         = 1'b0;
@@ -388,10 +397,10 @@ module rmr_rename_pipe
     assign lookup_history_o = '0;
     assign r1_byp           = '0;
     assign r1_bypass        = '0;
+    assign r1_take          = 1'b0;
     assign r1_predicted     = '0;
     assign r2_in_flight     = 1'b1;
-    assign value_preg       = '0;
-    assign value_final      = '0;
+    assign value_outside    = '0;
     assign byp_here         = '0;
     assign byp_zero         = 1'b0;
 
@@ -399,7 +408,8 @@ module rmr_rename_pipe
     assign unused_bypass = ^{pred_valid_i, pred_confident_i, pred_info_i, prod_entry_i, value_link,
                              value_last, value_slot, value_map_preg, value_zero, value_shared,
                              bypass_fits, commit_row_i, commit_slot_i, row_len_i, mismatch_i,
-                             store_data, value_alloc, value_alloc_final};
+                             store_data, value_final, rows_used_next_i,
+                             commit_slot_next_i, row_len_next_i, r2_byp_next};
   end
 
   // R2 COMPLETION
@@ -436,20 +446,27 @@ module rmr_rename_pipe
   end
 
   if (Cfg.MovElim) begin : gen_move_state
-    // A move whose root is the load is marked on the way into R2, which keeps
-    // the compare off R2's share requests.
+    // A move whose root is the load is marked on the way into R2, and the slot
+    // of its root decoded, which keeps the compares off R2's share requests.
     stage_move_t r1_move_on_load;
 
     always_comb begin
       r1_move_on_load = r1_move;
       for (int i = 0; i < W; i++) begin
         logic                link;
+        logic                last;
         logic [SlotBits-1:0] slot;
         link = r1_move.slot[i].source ? r1_result.slot[i].operand[1].link
                                       : r1_result.slot[i].operand[0].link;
+        last = r1_move.slot[i].source ? r1_result.slot[i].operand[1].last
+                                      : r1_result.slot[i].operand[0].last;
         slot = r1_move.slot[i].source ? r1_result.slot[i].operand[1].slot
                                       : r1_result.slot[i].operand[0].slot;
         r1_move_on_load.slot[i].on_load = link & (slot == r1_byp.slot);
+        for (int k = 0; k < W; k++) begin
+          r1_move_on_load.slot[i].root_pick[k] = link & (slot == SlotBits'(k));
+          r1_move_on_load.slot[i].last_pick[k] = ~link & last & (slot == SlotBits'(k));
+        end
       end
     end
 
@@ -489,6 +506,8 @@ module rmr_rename_pipe
     r1_byp_picked.pick_map = ~r1_byp.value.link & ~r1_byp.value.last & ~r1_byp.last_value;
   end
 
+  assign r2_byp_next = r1_advance ? r1_byp_picked : r2_byp_q;
+
   if (Cfg.MemByp) begin : gen_byp_state
     always_ff @(posedge clk_i) begin
       if (r1_advance) begin
@@ -515,7 +534,7 @@ module rmr_rename_pipe
   logic [W-1:0] flight_declined;
   logic [W-1:0] allocated;  // takes a register without a decline
   logic [W-1:0] takes;  // ordinary µops in the final outcome
-  logic [W-1:0][PregBits-1:0] root_early;
+  logic [W-1:0][PregBits-1:0] share_early;  // ranked in R1, for the buffer match
   logic [W-1:0][Operands-1:0][PregBits-1:0] operand_preg;
 
   // A bypass whose producer left flight is no offer, and neither is a move
@@ -543,13 +562,13 @@ module rmr_rename_pipe
       if (Cfg.MovElim) begin
         share_made[i]   = r2_move_q.slot[i].share & ~(through[i] & byp_zero);
         share_fp_o[i]   = r2_q.slot[i].rd_fp;
-        share_preg_o[i] = through[i] ? value_preg : root_early[i];
+        share_preg_o[i] = share_early[i];
         share_new_o[i]  = through[i] ? r2_byp_q.value.link : source_link;
       end
       if (Cfg.MemByp && byp_here[i]) begin
         share_made[i]     = r2_byp_q.share & ~byp_zero;
         share_fp_o[i]     = r2_q.slot[i].rd_fp;
-        share_preg_o[i]   = value_preg;
+        share_preg_o[i]   = share_early[i];
         share_new_o[i]    = r2_byp_q.value.link;
         share_bypass_o[i] = 1'b1;
       end
@@ -578,24 +597,23 @@ module rmr_rename_pipe
       .stage_byp_t  (stage_byp_t),
       .operand_sel_t(operand_sel_t)
   ) u_r2 (
-      .group_i            (r2_q),
-      .move_i             (r2_move_q),
-      .byp_i              (r2_byp_q),
-      .int_window_i       (int_window_i),
-      .fp_window_i        (fp_window_i),
-      .last_preg_i        (last_preg_q),
-      .allocated_o        (allocated),
-      .root_early_o       (root_early),
-      .value_alloc_o      (value_alloc),
-      .byp_here_i         (byp_here),
-      .through_i          (through),
-      .declined_i         (declined),
-      .value_final_i      (value_final),
-      .takes_o            (takes),
-      .value_final_alloc_o(value_alloc_final),
-      .operand_preg_o     (operand_preg),
-      .dest_preg_o        (dest_preg),
-      .share_tag_o        (share_tag_o)
+      .group_i        (r2_q),
+      .move_i         (r2_move_q),
+      .byp_i          (r2_byp_q),
+      .int_window_i   (int_window_i),
+      .fp_window_i    (fp_window_i),
+      .last_preg_i    (last_preg_q),
+      .byp_here_i     (byp_here),
+      .through_i      (through),
+      .value_outside_i(value_outside),
+      .allocated_o    (allocated),
+      .share_preg_o   (share_early),
+      .declined_i     (declined),
+      .takes_o        (takes),
+      .value_final_o  (value_final),
+      .operand_preg_o (operand_preg),
+      .dest_preg_o    (dest_preg),
+      .share_tag_o    (share_tag_o)
   );
 
   always_comb begin

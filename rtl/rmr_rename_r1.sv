@@ -41,6 +41,7 @@ module rmr_rename_r1
     output logic bypass_fits_o,  // a share after the moves fits
     input logic [W-1:0] predicted_i,  // the load with a confident prediction
     input logic [W-1:0] bypass_i,  // the load taking a value register
+    input logic bypass_take_i,  // the same, for any slot
 
     output stage_group_t group_o,
     output stage_move_t  move_o
@@ -520,6 +521,8 @@ module rmr_rename_r1
   logic [W-1:0]                alloc_fp_all;
   logic [  W:0][CountBits-1:0] int_before;  // integer allocations of slots below
   logic [  W:0][CountBits-1:0] fp_before;
+  logic [  W:0][CountBits-1:0] int_before_load;  // the same without the predicted load
+  logic [  W:0][CountBits-1:0] fp_before_load;
   logic [  W:0]                int_bypass_below;  // the bypassed load is below and integer
   logic [  W:0]                fp_bypass_below;
   logic [W-1:0]                snap_branch;
@@ -543,8 +546,10 @@ module rmr_rename_r1
       end
       int_before[i] = count_ones(alloc_int_all & below);
       fp_before[i] = count_ones(alloc_fp_all & below);
-      int_bypass_below[i] = (bypass_i & alloc_int_all & below) != '0;
-      fp_bypass_below[i] = (bypass_i & alloc_fp_all & below) != '0;
+      int_before_load[i] = count_ones(alloc_int_all & below & ~predicted_i);
+      fp_before_load[i] = count_ones(alloc_fp_all & below & ~predicted_i);
+      int_bypass_below[i] = bypass_take_i & ((predicted_i & alloc_int_all & below) != '0);
+      fp_bypass_below[i] = bypass_take_i & ((predicted_i & alloc_fp_all & below) != '0);
     end
 
     for (int i = 0; i < W; i++) begin
@@ -582,11 +587,11 @@ module rmr_rename_r1
       group_o.slot[i].last_writer = dec_i[i].last_writer;
       group_o.slot[i].alloc_int = alloc_int[i];
       group_o.slot[i].alloc_fp = alloc_fp[i];
-      // The prediction comes last, so the counts are made with the load
-      // allocating, and the bypass selects the count less one behind it.
-      // A share ranks like an allocation, for the case it is declined.
-      group_o.slot[i].rank = SlotBits'(dec_i[i].rd_fp ? fp_bypass_below[i] ? fp_before[i] - 1'b1 : fp_before[i]
-                                                     : int_bypass_below[i] ? int_before[i] - 1'b1 : int_before[i]);
+      // The bypass comes last, so the counts are made with and without the
+      // predicted load, and the bypass selects between them behind it. A
+      // share ranks like an allocation, for the case it is declined.
+      group_o.slot[i].rank = SlotBits'(dec_i[i].rd_fp ? fp_bypass_below[i] ? fp_before_load[i] : fp_before[i]
+                                                     : int_bypass_below[i] ? int_before_load[i] : int_before[i]);
       group_o.slot[i].src_valid = dec_i[i].src_valid;
       group_o.slot[i].src_fp = dec_i[i].src_fp;
       group_o.slot[i].zero_idiom = writes[i] & dec_i[i].zero_idiom;
@@ -611,8 +616,8 @@ module rmr_rename_r1
         group_o.snap_slot = SlotBits'(i);
       end
     end
-    group_o.int_pops  = int_bypass_below[W] ? int_before[W] - 1'b1 : int_before[W];
-    group_o.fp_pops   = fp_bypass_below[W] ? fp_before[W] - 1'b1 : fp_before[W];
+    group_o.int_pops  = int_bypass_below[W] ? int_before_load[W] : int_before[W];
+    group_o.fp_pops   = fp_bypass_below[W] ? fp_before_load[W] : fp_before[W];
     group_o.needs     = count_ones(needs);
 
     // Registers the group may take: its allocations, every share that is

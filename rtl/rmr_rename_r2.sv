@@ -20,17 +20,16 @@ module rmr_rename_r2
     input logic         [W-1:0][PregBits-1:0] last_preg_i,
 
     // Early
-    output logic [       W-1:0]               allocated_o,   // takes a register without a decline
-    output logic [       W-1:0][PregBits-1:0] root_early_o,  // the source of each move
-    output logic [PregBits-1:0]               value_alloc_o,
-
-    // Late
     input logic [W-1:0] byp_here_i,
     input logic [W-1:0] through_i,
+    input logic [PregBits-1:0] value_outside_i,  // bypass value from outside the group
+    output logic [W-1:0] allocated_o,  // takes a register without a decline
+    output logic [W-1:0][PregBits-1:0] share_preg_o,  // the register each share names
+
+    // Late
     input logic [W-1:0] declined_i,
-    input logic [PregBits-1:0] value_final_i,
     output logic [W-1:0] takes_o,  // ordinary µops in the final outcome
-    output logic [PregBits-1:0] value_final_alloc_o,
+    output logic [PregBits-1:0] value_final_o,
     output logic [W-1:0][Operands-1:0][PregBits-1:0] operand_preg_o,
     output logic [W-1:0][PregBits-1:0] dest_preg_o,
     output logic [W-1:0][PregBits-1:0] share_tag_o
@@ -66,23 +65,35 @@ module rmr_rename_r2
     end
   end
 
-  // EARLY SOURCES OF THE MOVES
+  // EARLY NAMES OF THE SHARES
   // The buffer groups and matches on the registers ranked in R1. A register
   // from the list never matches an entry, and distinct slots take distinct
-  // ones, so the late re-rank cannot change a match.
+  // ones, so the late re-rank cannot change a match. The root slot comes
+  // decoded from R1, and the bypass value joins the same select, so the list
+  // registers pass one AND-OR.
   always_comb begin
     for (int i = 0; i < W; i++) begin
-      operand_sel_t source;
-      source = move_i.slot[i].source ? group_i.slot[i].operand[1] : group_i.slot[i].operand[0];
-      root_early_o[i] = source.map_preg;
+      logic                value;  // the bypassed load or a move through it
+      logic [PregBits-1:0] outside;
+      logic [       W-1:0] slot_pick;
+
+      value = byp_here_i[i] | through_i[i];
+      outside = move_i.slot[i].source ? group_i.slot[i].operand[1].map_preg
+                                      : group_i.slot[i].operand[0].map_preg;
+      if (move_i.slot[i].root_pick != '0 || move_i.slot[i].last_pick != '0) begin
+        outside = '0;
+      end
       for (int k = 0; k < W; k++) begin
-        if (source.slot == SlotBits'(k)) begin
-          if (source.link) begin
-            root_early_o[i] = alloc_early[k];
-          end else if (source.last) begin
-            root_early_o[i] = last_preg_i[k];
-          end
-        end
+        outside |= last_preg_i[k] & {PregBits{move_i.slot[i].last_pick[k]}};
+      end
+      if (value) begin
+        outside = value_outside_i;
+      end
+
+      slot_pick = value ? byp_i.pick_slot : move_i.slot[i].root_pick;
+      share_preg_o[i] = outside;
+      for (int k = 0; k < W; k++) begin
+        share_preg_o[i] |= alloc_early[k] & {PregBits{slot_pick[k]}};
       end
     end
   end
@@ -113,68 +124,111 @@ module rmr_rename_r2
     end
   end
 
+  // BYPASS VALUE
+  // The candidates for every shift are picked before the declines.
+  logic [       W-1:0][PregBits-1:0] value_pick;  // [d]
+  logic [       W-1:0]               value_shift;
+  logic [PregBits-1:0]               value_final;
+
   always_comb begin
-    value_alloc_o       = '0;
-    value_final_alloc_o = '0;
-    for (int k = 0; k < W; k++) begin
-      value_alloc_o = value_alloc_o | (alloc_early[k] & {PregBits{byp_i.pick_slot[k]}});
-      value_final_alloc_o = value_final_alloc_o | (alloc_final[k] & {PregBits{byp_i.pick_slot[k]}});
+    for (int d = 0; d < W; d++) begin
+      value_pick[d]  = '0;
+      value_shift[d] = 1'b0;
+      for (int k = 0; k < W; k++) begin
+        value_pick[d]  = value_pick[d] | (list_pick[k][d] & {PregBits{byp_i.pick_slot[k]}});
+        value_shift[d] = value_shift[d] | (shift[k][d] & byp_i.pick_slot[k]);
+      end
+    end
+    value_final = value_outside_i;
+    for (int d = 0; d < W; d++) begin
+      value_final = value_final | (value_pick[d] & {PregBits{value_shift[d]}});
     end
   end
+
+  assign value_final_o = value_final;
 
   // R2 OPERAND SELECT
   // Links only name slots that take a register, a zero idiom or the bypass,
   // because R1 follows every kept move to its root. An operand that passed
-  // a declined_i move reads the youngest such move's new register.
-  logic [W-1:0][PregBits-1:0]               link_preg;  // final register that a link reads
-  logic [W-1:0][Operands-1:0][PregBits-1:0] operand_root;
+  // a declined move reads the youngest such move's new register. Each
+  // operand is one AND-OR over the final registers of the slots, the bypass
+  // value and its early root, with selects made from the declines.
+  logic [W-1:0]                             kept_byp;
+  logic [W-1:0][Operands-1:0][       W-1:0] pick_alloc;
+  logic [W-1:0][Operands-1:0]               pick_value;
+  logic [W-1:0][Operands-1:0]               pick_early;
+  logic [W-1:0][Operands-1:0][PregBits-1:0] operand_early;
+
+  assign kept_byp = byp_here_i & ~declined_i;
 
   always_comb begin
-    for (int k = 0; k < W; k++) begin
-      if (byp_here_i[k] && !declined_i[k]) begin
-        link_preg[k] = value_final_i;
-      end else begin
-        link_preg[k] = takes_o[k] ? alloc_final[k] : '0;
-      end
-    end
-
     for (int i = 0; i < W; i++) begin
       for (int j = 0; j < Operands; j++) begin
-        logic [W-1:0] passed;
-        operand_root[i][j] = group_i.slot[i].operand[j].map_preg;
+        operand_sel_t         operand;
+        logic         [W-1:0] link_hot;
+        logic         [W-1:0] passed;
+        logic         [W-1:0] youngest;
+        logic                 passed_any;
+
+        operand = group_i.slot[i].operand[j];
+        operand_early[i][j] = operand.map_preg;
         for (int k = 0; k < W; k++) begin
-          if (group_i.slot[i].operand[j].slot == SlotBits'(k)) begin
-            if (group_i.slot[i].operand[j].link) begin
-              operand_root[i][j] = link_preg[k];
-            end else if (group_i.slot[i].operand[j].last) begin
-              operand_root[i][j] = last_preg_i[k];
-            end
+          link_hot[k] = operand.link & (operand.slot == SlotBits'(k));
+          if (operand.last && operand.slot == SlotBits'(k)) begin
+            operand_early[i][j] = last_preg_i[k];
           end
         end
 
         passed = move_i.slot[i].chain[j] & declined_i;
-        operand_preg_o[i][j] = operand_root[i][j];
         for (int k = 0; k < W; k++) begin
-          if (passed[k]) begin
-            operand_preg_o[i][j] = alloc_final[k];
+          youngest[k] = passed[k];
+          for (int m = k + 1; m < W; m++) begin
+            youngest[k] &= ~passed[m];
           end
         end
-      end
+        passed_any = passed != '0;
 
-      if (takes_o[i]) begin
-        dest_preg_o[i] = alloc_final[i];
-      end else if (move_i.slot[i].elim) begin
-        dest_preg_o[i] = move_i.slot[i].source ? operand_preg_o[i][1] : operand_preg_o[i][0];
-      end else if (byp_here_i[i]) begin
-        dest_preg_o[i] = value_final_i;
-      end else begin
-        dest_preg_o[i] = '0;
-      end
+        pick_alloc[i][j] = youngest | ({W{~passed_any}} & link_hot & takes_o);
+        pick_value[i][j] = ~passed_any & ((link_hot & kept_byp) != '0);
+        pick_early[i][j] = ~passed_any & ~operand.link;
 
-      // Only accepted offers of a new register use the tag
-      share_tag_o[i] = through_i[i] || byp_here_i[i] ? value_final_i
-                     : move_i.slot[i].source ? operand_root[i][1] : operand_root[i][0];
+        operand_preg_o[i][j] = (value_final & {PregBits{pick_value[i][j]}})
+                             | (operand_early[i][j] & {PregBits{pick_early[i][j]}});
+        for (int k = 0; k < W; k++) begin
+          operand_preg_o[i][j] |= alloc_final[k] & {PregBits{pick_alloc[i][j][k]}};
+        end
+      end
     end
   end
+
+  // DESTINATIONS
+  // A kept move takes its source's register. The same selects are used, so
+  // the destination does not wait for the operand. Only accepted offers of a
+  // new register use the tag, and for them the tag is the destination.
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      logic [         1:0] source;  // rs1 or rs2
+      logic                kept_move;
+      logic [       W-1:0] dest_alloc;
+      logic                dest_value;
+      logic                dest_early;
+      logic [PregBits-1:0] early;
+
+      source     = {1'b0, move_i.slot[i].source};
+      kept_move  = move_i.slot[i].elim & ~declined_i[i];
+      dest_alloc = {W{kept_move}} & pick_alloc[i][source];
+      dest_alloc[i] |= takes_o[i];
+      dest_value     = (kept_move & pick_value[i][source]) | kept_byp[i];
+      dest_early     = kept_move & pick_early[i][source];
+      early          = operand_early[i][source];
+
+      dest_preg_o[i] = (value_final & {PregBits{dest_value}}) | (early & {PregBits{dest_early}});
+      for (int k = 0; k < W; k++) begin
+        dest_preg_o[i] |= alloc_final[k] & {PregBits{dest_alloc[k]}};
+      end
+    end
+  end
+
+  assign share_tag_o = dest_preg_o;
 
 endmodule

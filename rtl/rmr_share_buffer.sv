@@ -125,10 +125,16 @@ module rmr_share_buffer
   logic     [        W-1:0][Entries-1:0] share_hit;
   logic                                  walking;
 
+  // The final register arrives after the decline, so it stays out of the match block.
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      entry_tag[i] = share_new_i[i] ? {share_fp_i[i], share_tag_i[i]} : {share_fp_i[i], share_preg_i[i]};
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < W; i++) begin
       share_tag[i] = {share_fp_i[i], share_preg_i[i]};
-      entry_tag[i] = share_new_i[i] ? {share_fp_i[i], share_tag_i[i]} : share_tag[i];
       port_tag[i]  = share_valid_i[i] ? share_tag[i] : {unshare_fp_i[i], unshare_preg_i[i]};
       for (int e = 0; e < Entries; e++) begin
         port_hit[i][e]  = valid_q[e] && tag_q[e] == port_tag[i];
@@ -182,34 +188,49 @@ module rmr_share_buffer
   end
 
   // DECLINES
-  // The headroom of a counter is its complement, because the limit is all ones.
+  // The headroom of a counter is its complement, because the limit is all ones. Each entry tests
+  // every request rank against its own registered counter, so the late matches only steer short
+  // selects.
   logic [W-1:0] matched;
   counter_t [W-1:0] headroom;
   logic [W-1:0] saturated;
   logic [W-1:0] new_register;
   count_t [W-1:0] alloc_rank;  // free entries taken by older registers of the group
   logic [W:0] enough;  // [m]: at least m entries free at the start of the cycle
+  logic [Entries-1:0][W:1] past_limit;  // [e][r]: a share of rank r finds no headroom
+  logic [W-1:0][Entries-1:0] over_limit;  // [i][e]: the same for request i
   logic [W-1:0][W:0] room_left;  // [j][m]: at least m free entries left for slot j
   logic [W:0] free_left;
   logic [W-1:0] full_first;
   logic [W-1:0] full;
 
   always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      counter_t room;
+      room = ~referenced_q[e];
+      for (int r = 1; r <= W; r++) begin
+        past_limit[e][r] = 32'(r) > 32'(room);
+      end
+    end
     for (int i = 0; i < W; i++) begin
       matched[i]  = |share_hit[i];
       headroom[i] = '0;
       for (int e = 0; e < Entries; e++) begin
         headroom[i] |= ~referenced_q[e] & {CounterBits{share_hit[i][e]}};
+        over_limit[i][e] = 1'b0;
+        for (int r = 1; r <= W; r++) begin
+          over_limit[i][e] |= past_limit[e][r] && request_rank[i] == count_t'(r);
+        end
       end
       if (matched[i]) begin
-        saturated[i] = 32'(request_rank[i]) > 32'(headroom[i]);
+        saturated[i] = |(share_hit[i] & over_limit[i]);
       end else begin
         saturated[i] = 32'(request_rank[i]) > CounterMax;
       end
       new_register[i] = first_request[i] && !matched[i];
     end
     // The free entries left to each slot pass down the slots as a thermometer code, each new
-    // register shifting it by one, so the late matches only steer short selects.
+    // register shifting it by one.
     free_left = enough;
     for (int j = 0; j < W; j++) begin
       room_left[j] = free_left;
