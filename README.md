@@ -34,9 +34,10 @@ asynchronous reset.
   rd,rs,rs`): an eliminated move maps its destination to its source's
   register and completes at dispatch. Shared registers are counted in a
   32-entry buffer with 3-bit referenced and committed counters, trimmed
-  while their mappings die, with saturation hints and a registered
-  free-entry count to decline before the buffer, and a one-cycle replay
-  when it declines.
+  while their mappings die. Saturation hints, shared hints and entries
+  counted by root decline shares before the buffer, and a share that the
+  buffer declines is renamed as an ordinary µop in the same cycle, so a
+  decline costs no cycle.
 - Predicted memory bypass of ld and fld from an older sd, fsd, ld or fld
   of the same class: a TAGE-style predictor (a tagless base table and two
   tagged tables, 64 entries each, in single-port RAM macros) gives the
