@@ -104,9 +104,26 @@ Weaknesses
   about bypass shares or zombies. The invariant checker bound into every
   simulation does count bypass shares.
 - Mutants cover the predictor (three rows in CI, M37 waived because it
-  edits only the text of an elaboration check) but no row lies in the
-  bypass path of the pipeline or the training request of commit, which
-  were written after the rows were drawn.
+  edits only the text of an elaboration check), the training request of
+  commit, the commit side, trim and zombie release of the sharing buffer
+  and the share walk of recovery, but no row lies yet in the bypass and
+  share paths of the rename pipeline, whose draw waits for their timing
+  rework.
+- M32 and M33 now apply the same fault, because the mutant script finds a
+  moved line by its text and both texts resolve to one reset line of the
+  free list. The draw also keeps out only the recorded line numbers of
+  existing rows, so it can offer a line that an older row mutates at a
+  moved number.
+- A narrow store that the rename log alone reads back as wide (its stored
+  memory kind) was not caught by ``bypass_recovery_store_reload``, with the
+  reference model on. A load after a narrow store in its own group takes
+  the decoder's memory kind, which that fault leaves right, and no check
+  fired for the loads of later groups. Only the decoder variant is kept as
+  planted fault P08.
+- A bypass from a narrow store (planted fault P08) is caught only by the
+  reference model. The harness's own checks pass it, because the
+  load-store model validates every bypassed value and flushes on a
+  difference.
 - ``rmr_rename_pipe.sv`` holds about 660 lines of logic before its
   assertions, past the house limit of about 600, although the bypass, the
   R2 assignment, the dispatch register and the events already sit in modules

@@ -269,6 +269,8 @@ def draw(args):
     table_path = root / args.table
     table = read_table(table_path)
     taken = {(row["file"], row["line"]) for row in table}
+    # A redraw skips the lines that an earlier draw landed on outside the part it was meant for.
+    taken |= {tuple_of(entry) for entry in args.skip or []}
 
     fallback = args.test
     regress = root / "dv" / "tests" / "regress.list"
@@ -523,6 +525,7 @@ def main():
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--test", help="test for lines of units without a testbench of their own")
     draw_parser.add_argument("--files", nargs="+", help="draw only from these RTL files, for units added later")
+    draw_parser.add_argument("--skip", nargs="+", metavar="FILE:LINE", help="lines not to draw, as rtl/<file>:<line>")
     run_parser = commands.add_parser("run", help="run rows against their tests")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one test, in seconds")

@@ -81,7 +81,10 @@ def prepare(root, mutants, row, work):
 
 
 def file_list(tree):
-    lines = (tree / "rtl" / "rmr_rat.f").read_text(encoding="utf-8").split()
+    # The builds with memory bypass also need the simulation models of the predictor's macros.
+    lines = []
+    for name in ("rmr_rat.f", "rmr_macros_sim.f"):
+        lines += (tree / "rtl" / name).read_text(encoding="utf-8").split()
     return " ".join(str(tree / line) for line in lines)
 
 

@@ -85,12 +85,13 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Paths from an input to an output without a flop | none | none in either build | `make synth` |
 | Line and branch coverage of the RTL, default build | at least 90% each | lines 99.7%, branches 98.7% (99.2% and 97.0% without the listed exclusions) | `make coverage` |
 | Line and branch coverage of the RTL, plain build | at least 90% each | lines 99.9%, branches 99.7% (94.6% and 86.9% without the listed exclusions, most of them logic of the features this build leaves out) | `make coverage` |
-| Mutants killed by their tests | every row, at most two waived | 30 of 34 killed in CI, 3 proved equal to the design, 1 waived (M37) | `make mutants-ci`, `make mutants-equiv` |
+| Mutants killed by their tests | every row, at most two waived | 41 of 46 killed (M39 to M50 each run against its test, not yet as part of a full CI run), 4 equal to the design, 1 waived (M37) | `make mutants-ci`, `make mutants-equiv` |
 
 The synthesis slacks take an ideal clock and wire loads by fan-out. Hold is
-first timed in layout, which is not run yet. The planted faults
-(`make planted`), the bounded proofs (`make formal`) and the equivalence
-proofs of the mutants (`make mutants-equiv`) were not run on this release. The `train_dropped`
+first timed in layout, which is not run yet. The bounded proofs
+(`make formal`) and the equivalence proofs of the mutants
+(`make mutants-equiv`) were not run on this release, except the proofs of
+M45. The `train_dropped`
 count is high on the store-reload runs (2,878 in `bypass_store_reload`).
 How it splits between extra loads and stores of a commit, load entries
 that give way to a store in the same bank of the store distance table, and
