@@ -357,8 +357,10 @@ built in this release names the test that the test plan holds for it.
      - Declined shares take registers in slot order, and every later
        allocation of the class moves up by the declines below it, picked
        late from W + 1 candidates formed early.
-     - directed tests ``decline_slot_*``, ``decline_snapshot_*`` and
-       ``decline_resolve_*``
+     - directed tests ``decline_each_slot``,
+       ``decline_snapshot_branch_older``,
+       ``decline_snapshot_branch_younger`` and
+       ``decline_resolve_mispredict``
    * - DC-2
      - A load bypassed from a producer whose value register is p0 was not
        counted in the register stall. When the producer left flight while

@@ -36,8 +36,6 @@ Checks not built or outside CI
 - The plain build's coverage figure rests on 22 listed exclusions, mostly
   logic of the features that build leaves out. Without them it is 94.6%
   of lines and 86.9% of branches (``make coverage``).
-- ``make pnr`` does not exist, so hold timing, routed timing at both
-  corners and equivalence of the netlist with the RTL are not checked.
 
 Targets missed
 --------------
@@ -55,40 +53,43 @@ Targets missed
   trim. A decline costs no cycle, so the rename rate is not affected:
   ``throughput_move_loop`` renames 6.000 µops a cycle with 1,369 moves
   eliminated, in both builds with move elimination.
-- Area ratio. The default build (move elimination and bypass) is 1.477
-  times the plain build in ``make synth`` (19,664 against 13,309 µm²),
+- Area ratio. The default build (move elimination and bypass) is 1.475
+  times the plain build in ``make synth`` (19,636 against 13,309 µm²),
   against at most 1.2. The architecture's area budget splits the 2,660 µm²
   that the target allows by part, and every part but the RAM macros is
   over its budget. Against the plain build the default build adds the
-  sharing buffer (2,945 against 1,100 µm²), the predictor's logic (148
-  against 100), the rename log (869 against 330), the pipeline's bypass,
-  share, chain and decline logic (924 against 300), the commit map's
-  training request (261 against 70), the map table's hints (239 against
-  30) and recovery (58 against 18). The buffer alone is about
-  twice its budget in the architecture: its 13 match ports of 32 entries,
-  the trim with the retired and bias counters, and the snapshot counters.
-  The log's remaining cost is mostly storage that the features read: 252
-  wide-memory bits, 42 rows of 14 lookup bits and 42 row share flags, with
-  their write enables and read selects. The commit map's is mostly the six
-  slots' PC and address fields held through C1 and the two request
-  registers, which keep training in the cycle after C2.
-- Timing of the default build. ``make synth`` gives -112.8 ps at the slow
-  corner, from R2's rank of slot 4 through the early register of an offer,
-  the buffer's decline and the destination select back into the buffer's
-  new-entry tag. By group: ``r1`` -93.5 ps (decode, the move chains and
-  the entry needs into the pop count of the group), ``r1_map_read``
-  +20.8, ``r1_forward`` +0.1, ``r2``, ``r2_assign`` and ``r2_free_lists``
-  -70.1 (through the decline into the free list's read rows), ``r2_map``
-  -18.8, ``r2_log`` +23.1, ``r2_dispatch`` +190.7 and ``recovery_walk``
-  -7.1. The flight test of R2 is registered a cycle ahead, the root slots
-  of the moves come decoded from R1 and the operands of R2 are single
-  selects, which took ``r2`` from -133 to +26.5 ps in one run. The full
-  test of the buffer, which now compares the count of new registers below
-  a port with the free count, puts an adder on the decline and gave the
-  figures above. Synthesis of small changes moves the worst path by 100 ps
-  or more (the decode of R1 alone by 200 ps between two runs), so the
+  sharing buffer (2,921 against 1,100 µm²), the predictor's logic (147
+  against 100), the rename log (872 against 330), the pipeline's bypass,
+  share, chain and decline logic (911 against 300), the commit map's
+  training request (260 against 70), the map table's hints (252 against
+  30), recovery (59 against 18) and the free lists' late pop select and
+  decode (194 against none). The buffer alone is almost three times its
+  budget: its 13 match ports of 32 entries, the trim with the retired and
+  bias counters, and the snapshot counters. Merging the offers of one root
+  into fewer match ports, which R1's count by root now allows, is not
+  built. The log's remaining cost is mostly storage that the features
+  read: 252 wide-memory bits, 42 rows of 14 lookup bits and 42 row share
+  flags, with their write enables and read selects. The commit map's is
+  mostly the six slots' PC and address fields held through C1 and the two
+  request registers, which keep training in the cycle after C2.
+- Timing of the default build. ``make synth`` gives -90.1 ps at the slow
+  corner, from the R2 register through the group's bypass and share
+  offers into the bypass register that R1 loads. By group: ``r1`` -63.0 ps
+  (R1's decode, move chains and entry needs into the pop counts), ``r2``,
+  ``r2_assign`` and ``r2_free_lists`` -2.2 ps (R2 through the buffer's
+  decline into the late pop count and a free list's snapshot head),
+  ``recovery_walk`` -60.5 ps (the walk's use of the rename match ports),
+  and every other group meets (``r2_map`` +21.5, ``r2_log`` +46.5,
+  ``r1_forward`` +43.9, ``c2`` +209.5). Two rounds of fixes in the
+  rename pipeline were made: the flight test is registered a cycle ahead,
+  the bypass value register is formed before the decline, the root slots
+  of the moves come decoded from R1, the operands of R2 are single
+  selects, and the buffer tests saturation per entry from registered
+  counters. One intermediate run reached -55.2 ps overall with ``r2`` at
+  +26.5 ps, but its RTL was changed again and is not the landed one.
+  Synthesis of small changes moves the worst path by 100 ps or more, so the
   figures are those of the landed RTL only. The plain build meets 400 MHz
-  with +250.5 ps.
+  with +250.5 ps. Layout of the landed RTL is reported in the README.
 - ``bypass_mismatch_store_reload`` makes 65 bypasses against the 100 that
   the test asks. The figure is the test's own estimate, not a requirement.
   With random group cuts the trained distance keeps changing, so fewer

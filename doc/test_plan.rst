@@ -381,8 +381,8 @@ specification fixes around that choice:
   leaves both counts zero, or a zombie release. ``share_used`` must equal
   the entries in use away from recoveries, zombies included.
 - ``trim`` is exact: it is raised in a cycle outside a recovery exactly when
-  an entry has ``committed`` at least one (and, with bypass, ``retired`` at
-  least one) at the start of the cycle. Whether a zombie, or an entry freed
+  an entry has ``committed`` at least one (and, if a bypass has shared it,
+  ``retired`` at least one) at the start of the cycle. Whether a zombie, or an entry freed
   in the same cycle, raises it is left open.
 - ``move_eligible`` is exact, ``move_eliminated`` matches the dispatched
   bits, and every eligible move that was not eliminated is matched by one
@@ -408,10 +408,10 @@ next one, by the model and by the directed tests alike.
      - What it shows
    * - ``share_chain_past_saturation``
      - with no commit, moves 1 to 7 from one register are eliminated and the
-       8th is declined and replayed one cycle late, which moves a younger
-       share onto the register its source now reads; the next move finds
-       the entry at the limit, is declined and sets the saturation hint,
-       which keeps later moves from being offered until a trim after a
+       8th is declined and renamed in the same cycle, which moves a younger
+       share onto the register its source now reads; the next group's move
+       reads the map before the hint is set and is declined too, and a
+       later move is pre-declined by the hint until a trim after a
        committed overwrite clears it (DR-3, DR-8, SR-5)
    * - ``share_restore_between_move_and_redefinition``
      - a restore to a snapshot between a move and the squashed redefinition
@@ -433,9 +433,49 @@ next one, by the model and by the directed tests alike.
      - 24 moves from p0, through zero idioms, all eliminated with no entry
        and no decline
    * - ``share_decline_replay``
-     - a decline whose group first waits for the dispatch register, then
-       replays with one register on the list, waits for commits and takes
-       the list head
+     - a group with an offered share waits for the dispatch register and
+       for registers to cover its offer, then completes with the decline in
+       the same cycle and takes the list head
+   * - ``decline_each_slot``
+     - a decline in each slot 0 to 5 with allocations around it: the group
+       completes in the cycle it would without the decline and takes its
+       registers in slot order (DC-1)
+   * - ``decline_suffix``, ``decline_two_registers``
+     - several declines in one group: a younger suffix of one register's
+       shares, and two registers, one at the limit and one past the free
+       entries, with move chains through them
+   * - ``decline_read_by_next_group``
+     - a declined move read by a younger slot of its group and by the next
+       group, through the last-group register
+   * - ``decline_short_list``
+     - too few registers on the list for the offers: the group waits, then
+       completes with its declines and no replay
+   * - ``decline_snapshot_branch_older``, ``decline_snapshot_branch_younger``
+     - a decline in the cycle of a snapshot capture, with the branch older
+       and younger than the declined move, then a restore
+   * - ``decline_resolve_correct``, ``decline_resolve_mispredict``,
+       ``decline_mismatch_flush``
+     - a decline in the cycle of a resolve and of a mismatch flush
+   * - ``decline_commit_frees_entry``
+     - a decline for a full buffer in the cycle a commit frees an entry,
+       after a stale shared hint
+   * - ``decline_move_and_bypass``
+     - a declined move and a declined bypass in one group
+   * - ``review_p0_bypass_leaves_flight``
+     - a p0 bypass whose producer commits while its group waits on a
+       nearly empty list: the stall covers the load and the move through it
+       (DC-2)
+   * - ``review_decline_shifts_allocation``
+     - a decline that moves the register of a younger allocation shared by
+       a move, a store and a bypassed load: the new entry is tagged with the
+       final register, which returns to the list only with its last mapping
+       (DC-3)
+   * - ``review_snapshot_after_decline``
+     - a move declined at the limit older than a snapshot's branch, and the
+       branch in slot 0: the restored counter does not wrap (DC-4)
+   * - ``review_retired_floor``
+     - the seven steps of DC-5: ``retired`` stops at zero, and the register
+       is released as a zombie after the load's mismatch
    * - ``share_capture_beside_free``
      - a snapshot captured in the cycle a commit frees an entry, the entry
        reused by a younger share, and a restore of that snapshot (DR-4)

@@ -74,29 +74,44 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | µops renamed a cycle on the ALU and branch stream | 6 | 6.000 (`throughput_plain`, `throughput_default`) | `make test` |
 | Decode ready after a checkpointed mispredict | at most 2 cycles | largest 2 | `make test` |
 | Decode ready after a walked mispredict, less the rows walked | at most 2 cycles | largest 2 | `make test` |
-| Eligible moves eliminated on `moves.S` | at least 90% | 66.1% default build, 72.7% move-elimination build (missed) | `make test` |
-| µops renamed a cycle on a loop whose move source is never rewritten | 6 | 5.53 (`throughput_move_loop`, missed) | `make test` |
+| µops renamed a cycle on a loop whose move source is never rewritten | 6 | 6.000 in the default and move-elimination builds (`throughput_move_loop`, `movelim_throughput_move_loop`, `share_loop_source_never_rewritten`) | `make test` |
+| Eligible moves eliminated on `moves.S` | at least 90% | 88.69% in both builds (missed; table below) | `make test` |
+| Eligible moves eliminated on `move_calls.c` (gcc -O2) | at least 90% | 100.00% in both builds (met) | `make test` |
 | Loads bypassed on `store_reload.S` (default build, whole groups) | counted | 1,613 of 1,936 predicted, no mismatch (`bypass_store_reload`) | `make test` |
-| Bypass mismatches found and recovered on `store_reload.S` with recoveries | recovered | 36 flushes, 2,442 bypasses, Spike log matched (`bypass_recovery_store_reload`) | `make test` |
-| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +235 ps; default -90 ps (missed) | `make synth` |
-| Cell area, plain build | as small as its job allows | 13,298 µm² (first release 17,161) | `make synth` |
-| Cell area, default build against the plain build | at most 1.2 | 1.457, 19,381 µm² with move elimination and bypass (missed) | `make synth` |
+| Bypass mismatches found and recovered on `store_reload.S` with recoveries | recovered | 37 flushes, 2,533 bypasses, Spike log matched (`bypass_recovery_store_reload`) | `make test` |
+| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +250.5 ps; default -90.1 ps (missed) | `make synth` |
+| Cell area, plain build | as small as its job allows | 13,309 µm² (first release 17,161) | `make synth` |
+| Cell area, default build against the plain build | at most 1.2 | 1.475, 19,636 µm² with move elimination and bypass (missed) | `make synth` |
 | Flops per snapshot | at most 700 | default 674, plain 546 | `make synth` |
 | Predictor RAM macros | within 4 KB for the three tables | 3 × `fakeram_64x20` (480 bytes) and 2 × `fakeregfile_128x64` for the store distance table, 712 µm² | `make synth` |
 | Paths from an input to an output without a flop | none | none in either build | `make synth` |
-| Line and branch coverage of the RTL, default build | at least 90% each | lines 99.7%, branches 98.7% (99.2% and 97.0% without the listed exclusions) | `make coverage` |
-| Line and branch coverage of the RTL, plain build | at least 90% each | lines 99.9%, branches 99.7% (94.6% and 86.9% without the listed exclusions, most of them logic of the features this build leaves out) | `make coverage` |
-| Mutants killed by their tests | every row, at most two waived | 41 of 46 killed (M39 to M50 each run against its test, not yet as part of a full CI run), 4 equal to the design, 1 waived (M37) | `make mutants-ci`, `make mutants-equiv` |
+@PNR@
+@COV@
+@FORMAL@
+| Mutants killed by their tests | every row, at most two waived | @MUT@ | `make mutants-ci`, `make mutants-equiv` |
+| Planted faults caught by the harness | every row | 10 of 10 (P01 to P10; P08 by the reference model only) | `make planted` |
 
-The synthesis slacks take an ideal clock and wire loads by fan-out. Hold is
-first timed in layout, which is not run yet. The bounded proofs
-(`make formal`) and the equivalence proofs of the mutants
-(`make mutants-equiv`) were not run on this release, except the proofs of
-M45. The `train_dropped`
-count is high on the store-reload runs (2,878 in `bypass_store_reload`).
-How it splits between extra loads and stores of a commit, load entries
-that give way to a store in the same bank of the store distance table, and
-training lost to the first lookup after a mismatch was not measured.
+The moves of `moves.S` and `move_calls.c` that were not eliminated, by
+cause, as the harness counts them from the events and the status port
+(`make test`; runs `replay_moves`, `movelim_replay_moves`,
+`replay_move_calls` and `movelim_replay_move_calls`). The last column is
+the number of registers that the reference model holds shared when it
+eliminates every eligible move, with no limit on entries or counters.
+
+| Program and build | Eligible | Not eliminated | Counter at its limit | No entry free, 32 in use | Pre-declined, an entry free | Other | Shared with no limit, peak and mean |
+|---|---|---|---|---|---|---|---|
+| `moves.S`, default | 12,300 | 1,391 | 1,174 | 0 | 217 | 0 | 31, 25.98 |
+| `moves.S`, move elimination | 12,300 | 1,391 | 1,174 | 0 | 217 | 0 | 31, 25.98 |
+| `move_calls.c`, default | 11,773 | 0 | 0 | 0 | 0 | 0 | 26, 20.05 |
+| `move_calls.c`, move elimination | 11,724 | 0 | 0 | 0 | 0 | 0 | 26, 20.06 |
+
+`moves.S` meets the 90% target in neither build, and `move_calls.c` meets
+it in both. The synthesis slacks take an ideal clock and wire loads by
+fan-out. @NOTES@ The `train_dropped` count is high on the store-reload runs
+(2,878 in `bypass_store_reload`). How it splits between extra loads and
+stores of a commit, load entries that give way to a store in the same bank
+of the store distance table, and training lost to the first lookup after a
+mismatch was not measured.
 
 ## Use
 
@@ -116,6 +131,10 @@ Other targets:
 | `make mutants-ci` | the mutants that run in CI |
 | `make mutants-equiv` | proofs that the mutants no test can kill leave the design unchanged |
 | `make planted` | planted faults of each kind the harness must catch |
+| `make formal` | bounded proofs of the register invariants on the formal build, both features in, with the predictor's lookups free |
+| `make pnr` | layout of the default build at 400 MHz by the router under the stock ASAP7 flow, from the netlist of `make synth`, with its figures and the routed netlist proved equal to the RTL |
+| `make equiv` | proof that the synthesized netlist of the default build equals the RTL, with the RAM macros compared at their pins |
+| `make gates` | the synthesized netlist in one top-level test against the model, and a reset from unknown state that must leave every control output known |
 
 The block needs Verilator, slang, Python 3, the Debian packages
 `gcc-riscv64-unknown-elf` and `device-tree-compiler`, and Spike. Spike comes
@@ -133,6 +152,7 @@ runs the checks.
 | `dv/` | testbench shell, harness, reference model, directed and unit tests, programs, scripts |
 | `doc/` | interface specification, architecture, design review, test plan, known issues |
 | `syn/` | synthesis constraints, path groups, the report script and the first release's figures |
+| `pnr/` | layout settings, constraints, macro placement and the layout report script |
 | `tools/` | everything that names the team's tools |
 
 The block has no software-visible registers, so it has no register header.
