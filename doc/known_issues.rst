@@ -136,10 +136,17 @@ Weaknesses
   The free-list checks of the harness at the end of each run would see it.
 - Mutants cover the predictor (three rows in CI, M37 waived because it
   edits only the text of an elaboration check), the training request of
-  commit, the commit side, trim and zombie release of the sharing buffer
-  and the share walk of recovery, but no row lies yet in the bypass and
-  share paths of the rename pipeline, whose draw waits for their timing
-  rework.
+  commit, the commit side, trim and zombie release of the sharing buffer,
+  the share walk of recovery, and with M51 to M56 the share offers, entry
+  needs and pre-decline of the rename pipeline, its R2 assignment and the
+  bypass unit. The bypass paths of the pipeline itself (value pointers,
+  flight test and lookup) hold no row yet, because the draw of M53 and M54
+  was kept to its share, decline, pop and hint lines.
+- M53 and M56 change only the cause counted for a share past a full
+  buffer, which the buffer then declines itself, so only the event counts
+  at the ports show them and ``share_full_counts_group_in_r2`` is the one
+  test that kills them. M54 is killed by the invariant that every register
+  is free or mapped, which fires before the test's own check of releases.
 - M32 and M33 now apply the same fault, because the mutant script finds a
   moved line by its text and both texts resolve to one reset line of the
   free list. The draw also keeps out only the recorded line numbers of

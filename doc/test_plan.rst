@@ -454,6 +454,15 @@ next one, by the model and by the directed tests alike.
    * - ``share_loop_source_never_rewritten``
      - a one-group loop moving from a register that is never rewritten, at
        six µops a cycle with elimination going on past seven moves (DR-8)
+   * - ``share_full_counts_group_in_r2``
+     - four free entries and two back-to-back groups of three new roots,
+       where the second group counts the needs of the first while that one
+       completes R2, so two of its moves are pre-declined and none is
+       declined at the buffer
+   * - ``share_rs2_move_after_decline``
+     - a move from rs2 shares a register that its group allocates after a
+       move declined for saturation, and both registers are released once
+       when their mappings end by commits
 
 Tests that need sharing run on the movelim and default builds. Those that
 also make sense without it (``share_restore_between_move_and_redefinition``,

@@ -766,6 +766,96 @@ void share_loop_source_never_rewritten(Bench& b) {
   b.clear_queue();
 }
 
+// Four entries left, then two back-to-back groups of three new roots each.
+// The second group is in R1 while the first completes R2, so its count
+// starts from the first group's three needs and its last two moves are
+// pre-declined, with nothing left for the buffer to decline.
+void share_full_counts_group_in_r2(Bench& b) {
+  if (!needs_sharing(b)) return;
+  scripted(b);
+  const Config& cfg = b.cfg();
+  const unsigned entries = cfg.share_entries;
+  b.check(entries >= 4, "this test needs at least four buffer entries");
+  if (b.failed()) return;
+
+  // Fill to four free entries
+  std::vector<Group> fill;
+  for (unsigned n = 0; n < entries - 4; n++) {
+    if (n % 3 == 0) fill.emplace_back();
+    fill.back().push_back({addi(1, 1, 1)});
+    fill.back().push_back({mv(2 + n % 3, 1)});
+  }
+  send_all(b, fill);
+  settle(b);
+  if (b.failed()) return;
+  expect_share_used(b, entries - 4, "before the two groups");
+  const uint64_t start = b.now();
+
+  // Two groups, each with three moves of distinct new roots
+  const Group three = {{addi(1, 1, 1)}, {mv(2, 1)}, {addi(5, 5, 1)}, {mv(3, 5)}, {addi(6, 6, 1)}, {mv(4, 6)}};
+  const auto d = send_all(b, {three, three});
+  settle(b);
+  if (b.failed()) return;
+  std::ostringstream spacing;
+  spacing << "the second group was dispatched in cycle " << d[1].cycle << ", expected the cycle after the first ("
+          << d[0].cycle + 1 << ")";
+  b.check(d[1].cycle == d[0].cycle + 1, spacing.str());
+
+  for (unsigned i = 1; i < 6; i += 2) expect_rd(b, d[0], i, true, d[0].out.slot[i - 1].rd.preg);
+  expect_rd(b, d[1], 1, true, d[1].out.slot[0].rd.preg);
+  expect_rd(b, d[1], 3, false, d[1].out.slot[3].rd.preg);
+  expect_rd(b, d[1], 5, false, d[1].out.slot[5].rd.preg);
+  b.check(d[1].out.slot[3].rd.preg != d[1].out.slot[2].rd.preg && d[1].out.slot[5].rd.preg != d[1].out.slot[4].rd.preg,
+          "a declined move shares its source's register");
+
+  const unsigned early = sum_between(b, &Events::predecline_full, start, b.now());
+  const unsigned late = sum_between(b, &Events::decline_full, start, b.now());
+  std::ostringstream counts;
+  counts << "expected predecline_full 2 and decline_full 0 for the second group, seen " << early << " and " << late;
+  b.check(early == 2 && late == 0, counts.str());
+  expect_share_used(b, entries, "after the two groups");
+}
+
+// A move from rs2 (add rd, x0, rs2) shares a register that its group
+// allocates after a move the buffer declines. The decline shifts that
+// register by one place on the list, so the entry must hold the final
+// register and not the one ranked in R1. Each register is then released
+// once when its mappings end by commits.
+void share_rs2_move_after_decline(Bench& b) {
+  if (!needs_sharing(b)) return;
+  scripted(b);
+
+  // Seven shares of x1 bring its register to the limit
+  Group first = {{addi(1, 0, 3)}};
+  for (unsigned i = 0; i < 5; i++) first.push_back({mv(20 + i, 1)});
+  const auto setup = send_all(b, {first, {{mv(25, 1)}, {mv(26, 1)}}});
+  settle(b);
+  if (b.failed()) return;
+  const unsigned limit = setup[0].out.slot[0].rd.preg;
+
+  const uint64_t start = b.now();
+  const auto d = send_all(b, {{{mv(30, 1)}, {addi(5, 0, 7)}, {add(6, 0, 5)}, {add(7, 6, 30)}}});
+  settle(b);
+  if (b.failed()) return;
+  const unsigned declined = d[0].out.slot[0].rd.preg;
+  const unsigned allocated = d[0].out.slot[1].rd.preg;
+  expect_rd(b, d[0], 0, false, declined);
+  expect_rd(b, d[0], 2, true, allocated);
+  b.check(declined != limit && declined != allocated, "the declined move did not take a register of its own");
+  const unsigned saturated = sum_between(b, &Events::decline_saturated, start, b.now());
+  std::ostringstream count;
+  count << "expected one move declined at the buffer for saturation, seen " << saturated;
+  b.check(saturated == 1, count.str());
+  if (b.failed()) return;
+
+  // Mappings of both registers end by commits, x5 and x6 in separate rows
+  send_all(b, {{{addi(5, 0, 1)}, {addi(30, 0, 2)}}, {{addi(6, 0, 3)}, {addi(7, 0, 4)}}});
+  commit_everything(b);
+  if (b.failed()) return;
+  expect_share_used(b, 1, "after the commits");
+  expect_released_once(b, false, {allocated, declined}, "rs2 move after a decline");
+}
+
 }  // namespace
 
 void add_share_tests(std::vector<TestCase>& tests) {
@@ -782,6 +872,8 @@ void add_share_tests(std::vector<TestCase>& tests) {
   tests.push_back({"share_reset_mid_traffic", share_reset_mid_traffic, true});
   tests.push_back({"share_trim_then_squash", share_trim_then_squash, true});
   tests.push_back({"share_loop_source_never_rewritten", share_loop_source_never_rewritten, true});
+  tests.push_back({"share_full_counts_group_in_r2", share_full_counts_group_in_r2, true});
+  tests.push_back({"share_rs2_move_after_decline", share_rs2_move_after_decline, true});
 }
 
 }  // namespace rmr
