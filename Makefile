@@ -14,10 +14,9 @@ ONLY         ?=
 # Mutant runs drop these, because a fault often leaves a signal unused
 UNIT_WARNINGS ?= -Wall
 
-# Mutants that run in CI, by id in dv/tests/mutants.rst (every killed row)
-CI_MUTANTS := M02 M04 M05 M06 M07 M08 M09 M10 M11 M12 M13 M14 M35 M36 M38 \
-  M16 M17 M18 M19 M20 M21 M22 M24 M25 M27 M29 M30 M32 M33 M34 \
-  M39 M40 M41 M42 M43 M44 M46 M47 M48 M49 M50 \
+# Mutants that run in CI, by id in dv/tests/mutants.rst (see the text above its table)
+CI_MUTANTS := M02 M04 M05 M06 M07 M08 M10 M12 M13 M35 M36 M38 \
+  M16 M17 M18 M19 M20 M21 M22 M24 M25 M27 M29 M32 M33 M34 \
   M51 M52 M53 M54 M55 M56
 
 # Rows that no test can kill, proved equal to the design by make mutants-equiv

@@ -451,39 +451,42 @@ described here.
    * - Predictor logic
      - lookup hold and tag registers, training stage, barrier, sweep,
        hashes and write selects
-     - 149
+     - 147
      - 100
    * - Sharing buffer
-     - 32 entries and their counters, 12 snapshots of ``referenced`` and
-       valid bits, 13 match ports, trim and zombie release
-     - 2,813
+     - 32 entries and their counters and bypass bits, 12 snapshots of
+       ``referenced`` and valid bits, 13 match ports, trim and zombie
+       release
+     - 2,921
      - 1,100
    * - Rename log
      - a wide-memory bit per slot, lookup fields and share flag per row,
        commit sequence row, the producer-row read port
-     - 885
+     - 872
      - 330
    * - Rename pipeline
-     - bypass in R1 and R2, share offers, move chains and pre-decline in
-       R1, replay, the added events, PC and history in the skid buffer
-     - 797
+     - bypass in R1 and R2, share offers, move chains, entry needs and
+       pre-decline in R1, the late re-rank of declined shares, the added
+       events, PC and history in the skid buffer
+     - 911
      - 300
    * - Commit map
      - the C1 PC and address fields of six slots, two training request
        registers, the choice of load and store
-     - 248
+     - 260
      - 70
    * - Map table
-     - saturation hints
-     - 115
+     - saturation and shared hints
+     - 252
      - 30
    * - Recovery
      - the exception share walk
      - 59
      - 18
 
-Together with 16 µm² in units without a budget, the default build is
-19,115 µm², 1.435 times the plain build (``make synth``). The known issues
+Together with 194 µm² in units without a budget (mostly the free lists'
+late pop select), the default build is 19,636 µm², 1.475 times the plain
+build (``make synth``). The known issues
 list the parts that are over their budget.
 
 Gated snapshot clocks

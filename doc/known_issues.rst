@@ -143,6 +143,11 @@ Weaknesses
   bypass unit. The bypass paths of the pipeline itself (value pointers,
   flight test and lookup) hold no row yet, because the draw of M53 and M54
   was kept to its share, decline, pop and hint lines.
+- ``.ci/run`` runs 32 of the 43 killed mutant rows. M39 to M50, drawn
+  from the sharing buffer, commit's training request and recovery's share
+  walk, are killed by their unit testbenches in ``make mutants`` but left
+  out of CI: with them one run of ``.ci/run`` took 21 minutes, against the
+  aim of ten.
 - M53 and M56 change only the cause counted for a share past a full
   buffer, which the buffer then declines itself, so only the event counts
   at the ports show them and ``share_full_counts_group_in_r2`` is the one

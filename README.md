@@ -85,7 +85,11 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Flops per snapshot | at most 700 | default 674, plain 546 | `make synth` |
 | Predictor RAM macros | within 4 KB for the three tables | 3 × `fakeram_64x20` (480 bytes) and 2 × `fakeregfile_128x64` for the store distance table, 712 µm² | `make synth` |
 | Paths from an input to an output without a flop | none | none in either build | `make synth` |
-@PNR@
+| Setup slack after layout, slow corner (SS), 400 MHz | 0 ps or more | +230.5 ps, default build whole at full size | `make pnr` |
+| Hold slack after layout, fast corner (FF) | 0 ps or more | +12.5 ps (setup at the fast corner +1,023.2 ps, hold at the slow corner +41.8 ps) | `make pnr` |
+| Router DRC violations and unrouted nets | none | 0 and 0 of 154,609; 5 of 5 macros placed | `make pnr` |
+| Core area and utilization after layout | | 39,232.5 µm², 55.3% (152,908 cells) | `make pnr` |
+| Snapshot clock gates in layout | timed | 48 gates, enable setup +787.2 ps at the slow corner, hold +221.0 ps at the fast corner, clock tree built through them | `make pnr` |
 @COV@
 @FORMAL@
 | Mutants killed by their tests | every row, at most two waived | @MUT@ | `make mutants-ci`, `make mutants-equiv` |
