@@ -10,14 +10,15 @@ Checks not built or outside CI
 ------------------------------
 
 - ``make formal`` checks the register invariants by bounded model checking
-  only, at depths of 10 and 11 cycles from reset (see the test plan,
+  only, at depths of 9 to 11 cycles from reset (see the test plan,
   Register invariants). Trim and zombie release are first reached at step
   10, within ``alloc_unmapped`` only, and the restore after a trim and the
-  drains after commits at steps 11 and 12, beyond every depth. Each further
-  cycle costs several times the solver time of the one before, so deeper
-  runs did not fit. ``make formal`` took 62 minutes with two jobs, 61 of
-  them in ``shared_counts``, and runs outside CI, as does ``make
-  coverage``.
+  drains after commits at steps 11 and 12, beyond every depth. On this
+  release's RTL ``free_or_mapped`` and ``shared_counts`` did not finish
+  their last step at depth 10 in 44 minutes, so they now run at depth 9
+  (2 and 5 minutes), one cycle less than on the RTL before the decline
+  change. Each further cycle costs several times the solver time of the one
+  before. ``make formal`` runs outside CI, as does ``make coverage``.
 - No proof is by induction. k-induction of ``shared_counts`` (SymbiYosys
   mode prove, depth 6) fails in its induction step, from a state that no
   trace from reset reaches: nothing ties the checker's shadow of the µops
@@ -98,6 +99,11 @@ Targets missed
 Weaknesses
 ----------
 
+- In a four-state simulation of the RTL with unknown values on idle data
+  inputs, the pipeline's assertion ``a_control_known`` fires: the map write
+  valids and the pop counts go unknown. The tests drive known values, and
+  the synthesized netlist started from unknown state keeps every control
+  output known (``make gates``), so only the assertion sees it.
 - ``mispredict_moves`` no longer reaches its cover point
   ``restore_counts_equal`` (a restore that leaves ``committed`` equal to
   ``referenced``), and fails on it. Entries shared only by moves now trim

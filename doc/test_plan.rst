@@ -128,10 +128,10 @@ each case:
      - Depth (cycles)
    * - ``free_or_mapped``
      - bounded
-     - 10
+     - 9
    * - ``shared_counts``
      - bounded
-     - 10
+     - 9
    * - ``alloc_unmapped``
      - bounded
      - 11

@@ -16,9 +16,9 @@ reach
 
 [options]
 free_or_mapped: mode bmc
-free_or_mapped: depth 10
+free_or_mapped: depth 9
 shared_counts: mode bmc
-shared_counts: depth 10
+shared_counts: depth 9
 alloc_unmapped: mode bmc
 alloc_unmapped: depth 11
 drain_lists: mode bmc

@@ -90,9 +90,9 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Router DRC violations and unrouted nets | none | 0 and 0 of 154,609; 5 of 5 macros placed | `make pnr` |
 | Core area and utilization after layout | | 39,232.5 µm², 55.3% (152,908 cells) | `make pnr` |
 | Snapshot clock gates in layout | timed | 48 gates, enable setup +787.2 ps at the slow corner, hold +221.0 ps at the fast corner, clock tree built through them | `make pnr` |
-@COV@
-@FORMAL@
-| Mutants killed by their tests | every row, at most two waived | @MUT@ | `make mutants-ci`, `make mutants-equiv` |
+| Register invariants on the formal build (two wide, both features, predictor lookups free) | proved, each proof with its depth | all six tasks pass, bounded from reset: `free_or_mapped` and `shared_counts` to depth 9, `drain_lists` and `drain_buffer` to 10, `alloc_unmapped` to 11, and the `reach` cover to 13, which reaches bypass, mismatch, a full buffer, counter saturation, trim, zombie release and a restore after a trim by step 11; no proof by induction | `make formal` |
+| Mutants killed by their tests | every row, at most two waived | 43 of 48 killed by their tests (32 of them in `.ci/run`, all 43 in one full run of it); M03, M28, M31 and M45 proved equal to the design, M45 on this release and the others on earlier ones; M37 waived | `make mutants-ci`, `make mutants-equiv` |
+| Routed and synthesized netlists equal to the RTL, RAM macros at their pins | proved | routed netlist proved equal on this release; the synthesized netlist was proved by `make equiv` on the RTL before this release's decline change and not again | `make pnr`, `make equiv` |
 | Planted faults caught by the harness | every row | 10 of 10 (P01 to P10; P08 by the reference model only) | `make planted` |
 
 The moves of `moves.S` and `move_calls.c` that were not eliminated, by
@@ -111,7 +111,7 @@ eliminates every eligible move, with no limit on entries or counters.
 
 `moves.S` meets the 90% target in neither build, and `move_calls.c` meets
 it in both. The synthesis slacks take an ideal clock and wire loads by
-fan-out. @NOTES@ The `train_dropped` count is high on the store-reload runs
+fan-out. Layout, with real wires and the router's repair, meets 400 MHz where the synthesis estimate does not. `make coverage` was not run on this release's RTL: on the RTL before the decline change it gave 99.7% of lines and 98.7% of branches in the default build and 99.9% and 99.7% in the plain build (99.2% and 97.0%, 94.6% and 86.9% without the listed exclusions). `make gates` was run on the RTL before the decline change only. `make mutants-equiv` was run for M45 alone. The `train_dropped` count is high on the store-reload runs
 (2,878 in `bypass_store_reload`). How it splits between extra loads and
 stores of a commit, load entries that give way to a store in the same bank
 of the store distance table, and training lost to the first lookup after a
