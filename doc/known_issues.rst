@@ -153,7 +153,8 @@ Weaknesses
   from the sharing buffer, commit's training request and recovery's share
   walk, are killed by their unit testbenches in ``make mutants`` but left
   out of CI: with them one run of ``.ci/run`` took 21 minutes, against the
-  aim of ten.
+  aim of ten. Without them it takes about 14 minutes on this machine, most
+  of it in the mutant builds beside the tests.
 - M53 and M56 change only the cause counted for a share past a full
   buffer, which the buffer then declines itself, so only the event counts
   at the ports show them and ``share_full_counts_group_in_r2`` is the one
