@@ -11,7 +11,7 @@ We follow the sharing scheme of "Cost-Effective Physical Register Sharing"
 (sections on the in-flight shared register buffer and its users). Move
 elimination and memory bypass are its two users.
 The plain build has the same row, log and recovery structure, without the
-buffer, the hints and the log's share flags.
+buffer and the log's share flags.
 
 Units
 -----
@@ -57,8 +57,8 @@ Units
    * - ``rmr_share_buffer``
      - 32 entries, 12 snapshots of valid bits and biased ``referenced``
        counters
-     - share match and allocation, commit match and free test, retire,
-       restore, walk decrement, trim, zombie release
+     - K root ports for shares and walk decrements, allocation, commit
+       match and free test, retire, restore, trim, zombie release
    * - ``rmr_clock_gate``
      - nothing
      - technology wrapper of the clock gate on each snapshot bank
@@ -199,25 +199,32 @@ Each entry holds a valid and a zombie bit, the class and register number,
 ``referenced``, ``committed`` and ``retired`` counters, and a trim bias, all
 of ``CounterBits``. A register with no entry is singly mapped.
 
-The six rename ports carry R2's share requests in slot order. Requests for
-one register are grouped by comparing the ports pairwise, and each request
-gets its rank in its group. A request that matches an entry is declined for
-saturation when its rank exceeds the entry's headroom (the complement of
-``referenced``, because the limit is all ones). Registers without an entry
-are counted in slot order of their first request, and the ones past the
-entries free at the start of the cycle are declined as full. Each entry
-tests every rank against its own counter, and the free count gives a test
-for each rank among the new registers, both from registered state, so the
-matches only steer short selects. The declines depend only on the requests
-and on registered state, so the pipeline's completion can wait for them. When the group completes, each new register
-takes the free entry whose rank among the free entries equals its own rank.
+The rename side has K ports, K = min(``SharePorts``, W), with
+``SharePorts`` = 4 in the default build. A port carries one root register
+of the group in R2: its class and number, whether the group allocates it,
+its final tag, the number of shares it offers, how many of them lie at or
+before the branch of a snapshot taken by the group, and whether its first
+share is the bypassed load. No two ports of a cycle name one register, so an
+entry is hit by at most one port and no pairwise grouping is needed.
 
-The walk's decrements use the same match ports, because the pipeline is
-empty during a recovery. The six commit lanes have match ports of their
-own. Each lane makes the free test itself: its rank among the lanes that
-name one register is compared with ``referenced`` less ``committed`` of the
-entry it matches, which gives the test on the next value without the wider
-adder. The youngest such lane releases the register.
+Each port is compared with every entry. A port that matches an entry gets
+min(count, headroom) accepted shares, where the headroom is the complement
+of ``referenced`` because the limit is all ones. A port that matches none
+needs a new entry. New registers are ranked in port order, the k-th takes
+the k-th entry free at the start of the cycle, and its shares are all
+accepted (none when no entry is free at its rank). The order of the free
+entries comes from the registered valid and zombie bits alone. The buffer
+returns the accepted count of each port, and the pipeline declines a slot
+whose rank in its root exceeds that count. The entry adds the accepted
+count, or takes the count on allocation, when the group completes. Both
+outcomes are formed and the late apply selects last.
+
+The walk's decrements use the same K ports with a count each, because the
+pipeline is empty during a recovery. The six commit lanes have match ports
+of their own. Each lane makes the free test itself: its rank among the lanes
+that name one register is compared with ``referenced`` less ``committed``
+of the entry it matches, which gives the test on the next value without the
+wider adder. The youngest such lane releases the register.
 
 A trim takes one from ``referenced``, ``committed`` and ``retired`` and adds
 one to the bias. A snapshot stores ``referenced`` plus the bias, so a
@@ -227,49 +234,150 @@ storage written only at capture. The bias is zeroed when the entry is
 allocated.
 
 Snapshot capture stores the buffer's next state, less the shares of slots
-younger than the branch. A capture never meets a restore, a walk or a trim,
-so the stored value is the current biased value plus the older shares of
-the group. Valid bits of the snapshots are cleared when their entry is freed
-or becomes a zombie.
-
-The free-entry count that R1's pre-decline reads is summed over the
-registered valid and zombie bits, so no path runs into it from R2's offers
-or declines. Shares and allocations are formed for every offer, and the
-late apply, which takes only the accepted offers, selects last. A new
-entry is matched and grouped on the register R1 ranked for its root, and
-its tag is written from the final register, which a decline below it can
-move.
+younger than the branch. Declines come in slot order within a root, so the
+shares a snapshot keeps are min(capture count, accepted count) of each
+port. A capture never meets a restore, a walk or a trim, so the stored
+value is the current biased value plus those shares. Valid bits of the
+snapshots are cleared when their entry is freed or becomes a zombie.
 
 Each entry of a build with memory bypass has a bypass bit, set when a
-bypass share is applied and cleared with the entry. An entry without it
-trims on ``committed`` alone, like the move-elimination build, and a trim
-lowers ``retired`` only when it is at least one.
+bypass share is applied and cleared with the entry. The bypass is the first
+share of its port, so it is applied whenever the port's count is nonzero. An
+entry without the bit trims on ``committed`` alone, like the
+move-elimination build, and a trim lowers ``retired`` only when it is at
+least one. The retired counter, the bypass bit and the retire port cost
+136 to 181 µm² (the buffer synthesized alone with and without the retire
+port, and in the move-elimination build). We keep them, because without
+them a trim could take the last reference of a register that a bypass
+shared after its overwrite (the Trim rule of the interface specification).
+
+The buffer keeps no free-entry count and no hint output. It declines on its
+own state in the cycle the group completes, and a decline costs no cycle.
 
 Move elimination
 ----------------
 
-R1 follows every operand through moves of its group that are candidates for
-elimination, so each operand points at its root, and keeps the set of slots
-it passed through. A candidate whose source reads a mapping with a
-saturation hint, or whose root's new entry the free-entry count cannot
-cover, is renamed as an ordinary µop from the start. Needs are counted by
-root: the offers of one root need one entry, and none if the root's
-mapping carries a shared hint, which the map table keeps beside the
-saturation hint. R2 offers the rest to the buffer and completes whatever
-the buffer declines. R1 hands over the root slot of each move decoded,
-so the register named in an offer passes a single select from the window.
-Each slot that can take a register has W + 1 candidates, the window entry
-at its rank plus each count of declines below it, formed early in
-``rmr_rename_r2``. The declines pick one late, so a declined move takes a
-register in slot order in the same cycle, the later allocations of its
-class move up by one, and an operand whose chain passed a declined move
-reads the youngest such move's register. Every operand and destination is
-one select over the final registers of the slots, the bypass value and its
-early root, and the bypass value itself picks among candidates formed
-before the declines. The pops
-are the early count plus the declines, which the free lists take through
-a late one-hot select. The register stall reserves one register for each
-offered share, so the window always covers the declines.
+R1 follows every operand through the moves of its group, so each operand
+points at its root, and keeps the set of slots it passed through. Every
+move is a candidate. A move whose root is p0 is eliminated without a share.
+The other shares are grouped by root, as a slot of the group, a slot of the
+group completing R2 in that cycle, or an architectural register read from
+the map. A move whose root is the predicted load joins the load's root, and
+when the bypass is made the load itself is the first share of that root.
+R1 numbers the roots in slot order of their first share. The first K get a
+port, and every share of a later root is declined in R1 and renamed as an
+ordinary µop (cause ``decline_ports``). For each port R1 registers the root
+pointer, the count, the capture count and the bypass flag, and for each
+slot its port and its rank in the root.
+
+R2 forms each port's register with one select, like an operand. Roots with
+different pointers can still name one register (two architectural
+registers mapped to one shared register, or a value register from the
+rename log). R2 compares the registers of the ports that the group does not
+allocate, pairwise, and a port that names the register of a lower port is
+not offered. Its shares are declined with cause ``decline_ports``. The
+compares use registered values and run beside the buffer's match.
+
+A slot is declined when its rank exceeds its port's accepted count, or when
+its port was not offered. Each slot that can take a register has W + 1
+candidates, the window entry at its rank plus each count of declines below
+it, formed early in ``rmr_rename_r2``. The declines pick one late, so a
+declined move takes a register in slot order in the same cycle, the later
+allocations of its class move up by one, and an operand whose chain passed a
+declined move reads the youngest such move's register. The pops are the
+early count plus the declines, which the free lists take through a late
+one-hot select. The register stall reserves one register for each offered
+share and bypassed load, so the window always covers the declines.
+
+The map table keeps no hints, and R1 reads no free-entry count.
+
+Roots per group
+~~~~~~~~~~~~~~~
+
+We chose K from the distinct registers that the completing groups offer to
+the buffer, counted in the harness on the default build with pre-decline
+and hints switched off in a scratch copy of the RTL (``replay_moves``,
+``replay_move_calls``, ``replay_move_loop``, ``replay_move_pressure`` and
+``bypass_store_reload``, seed 1). Groups without a share are left out. The
+last columns give the shares whose root is numbered K or later, which a
+K-port buffer declines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - 1 root
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - shares
+     - past 2
+     - past 3
+     - past 4
+   * - ``moves.S``
+     - 1,755
+     - 1,242
+     - 826
+     - 497
+     - 38
+     - 0
+     - 12,000
+     - 1,934
+     - 573
+     - 38
+   * - ``move_calls.c``
+     - 1,526
+     - 2,119
+     - 536
+     - 614
+     - 0
+     - 0
+     - 11,825
+     - 1,965
+     - 614
+     - 0
+   * - ``move_loop.S``
+     - 2,000
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2,000
+     - 0
+     - 0
+     - 0
+   * - ``move_pressure.S``
+     - 392
+     - 142
+     - 149
+     - 128
+     - 111
+     - 802
+     - 7,920
+     - 4,095
+     - 2,803
+     - 1,730
+   * - ``store_reload.S`` (bypass)
+     - 1,930
+     - 200
+     - 0
+     - 0
+     - 0
+     - 0
+     - 2,330
+     - 0
+     - 0
+     - 0
+
+With K = 3, 573 of the 12,000 shares of ``moves.S`` would be declined, which
+would take its figure below the 88.69% it has now. K = 4 declines 38 there
+and none in ``move_calls.c``. ``move_pressure.S`` fills the buffer on
+purpose, and most of its shares past the ports would be declined as full
+anyway. The counts are of distinct registers, so two roots with one
+register count once here.
 
 Memory bypass
 -------------
@@ -433,61 +541,94 @@ The area target allows the features 0.2 times the plain build, which was
 was made. We split that sum by part as below.
 A part's figure is its area in the default build less that in the plain
 build, and ``make synth`` prints each against its budget from
-``syn/area_budget.tsv``. The figures in the table are those of the RTL as
-described here.
+``syn/area_budget.tsv``.
+
+The Before column is ``make synth`` of the design with pre-decline, hints
+and six rename ports. The Estimate column is drawn from synthesized parts:
+
+- the buffer synthesized alone under the same libraries and clock, in the
+  old form (2,856 µm²) and with K root ports (2,455 µm² for K = 4; 2,167,
+  2,303 and 2,702 µm² for K = 2, 3 and 6), the difference taken from the
+  Before figure;
+- the whole default build synthesized from a scratch copy in which R1 never
+  pre-declines and no hint is read, which leaves the hint and entry-need
+  logic unused (rename pipeline 770 µm², map table 31 µm², total
+  19,239 µm²);
+- the other parts as they are.
+
+The port logic of R1 and R2 (root numbering, per-port counts, the port
+register select and the duplicate compares) and the walk's grouping in
+recovery were not synthesized before this estimate, so those two rows are
+lower bounds.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Holds
-     - Now (µm²)
+     - Before (µm²)
+     - Estimate (µm²)
      - Budget (µm²)
    * - RAM macros
      - the base, short and long tables and the two banks of the store
        distance table
      - 712
      - 712
+     - 712
    * - Predictor logic
      - lookup hold and tag registers, training stage, barrier, sweep,
        hashes and write selects
      - 147
+     - 147
      - 100
    * - Sharing buffer
      - 32 entries and their counters and bypass bits, 12 snapshots of
-       ``referenced`` and valid bits, 13 match ports, trim and zombie
-       release
+       ``referenced`` and valid bits, K root ports, 6 commit lanes, the
+       retire port, trim and zombie release
      - 2,921
+     - 2,520
      - 1,100
    * - Rename log
      - a wide-memory bit per slot, lookup fields and share flag per row,
        commit sequence row, the producer-row read port
      - 872
+     - 860
      - 330
    * - Rename pipeline
-     - bypass in R1 and R2, share offers, move chains, entry needs and
-       pre-decline in R1, the late re-rank of declined shares, the added
-       events, PC and history in the skid buffer
+     - bypass in R1 and R2, move chains, root ports in R1 and R2, the late
+       re-rank of declined shares, the added events, PC and history in the
+       skid buffer
      - 911
+     - 770 or more
      - 300
    * - Commit map
      - the C1 PC and address fields of six slots, two training request
        registers, the choice of load and store
      - 260
+     - 258
      - 70
    * - Map table
-     - saturation and shared hints
+     - nothing beyond the plain build
      - 252
+     - 31
      - 30
    * - Recovery
-     - the exception share walk
+     - the exception share walk and the walk's grouping by register
      - 59
+     - 59 or more
      - 18
 
-Together with 194 µm² in units without a budget (mostly the free lists'
-late pop select), the default build is 19,636 µm², 1.475 times the plain
-build (``make synth``). The known issues
-list the parts that are over their budget.
+With 194 µm² in units without a budget (mostly the free lists' late pop
+select), the estimate comes to about 5,550 µm² of features against the
+2,662 µm² that the target allows, a ratio near 1.42. The plan does not meet
+the area target. The buffer alone is 1,400 µm² over its budget. Of the
+2,455 µm² of the buffer synthesized alone, the snapshots (storage, capture
+and restore) take about 895 µm², and the six commit lanes, with the
+committed counters and the trim that only commits drive, about 895 µm²
+(the buffer synthesized with the restore or the commit inputs held low).
+Four root ports take 288 µm² more than two, and the walk's use of them
+111 µm². The
+known issues list the parts that are over their budget.
 
 Gated snapshot clocks
 ---------------------
@@ -540,6 +681,18 @@ chosen for a restore.
        skipped in no time), subtracting the shares of the slots not yet
        committed. It starts from the current tail, so rows a branch walk
        has already undone are not subtracted again.
+
+The walk and the exception share walk give shares back through the
+buffer's K ports. A row never holds shares of more than K registers,
+because its group offered at most K roots and a port never names the
+register of another. The recovery unit groups the shares of the walked row
+by register with pairwise compares of the slots' registers and share flags,
+numbers the registers in slot order of their first share, and sends each
+with the count of its squashed shares on its own port. An assertion checks
+the bound of K registers per row. The compares are made a cycle ahead, on
+the row that the rename log reads into its walk register, and the port of
+each slot and the register of each port are registered beside it, so only
+the count of the slots still to be undone is formed in the walk cycle.
 
 Snapshots resolved during a recovery are freed at the end of its last
 cycle, not in the first idle cycle after it. By then the branch may have

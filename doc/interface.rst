@@ -47,6 +47,9 @@ fields.
    * - ``ShareEntries``, ``CounterBits``
      - 32, 3
      - sharing buffer entries and counter width
+   * - ``SharePorts``
+     - 4
+     - roots a group can share, used as K = min(``SharePorts``, W)
    * - ``MovElim``, ``MemByp``
      - 1, 1
      - move elimination and memory bypass
@@ -348,8 +351,8 @@ R1 in cycle a + 1 and completes renaming in cycle a + 2 at the earliest. It
 waits in R2 while a row is not free, while the dispatch register is full and
 not emptied in that cycle, or while either list cannot cover the registers
 its ordinary µops take plus one for each move and bypassed load of that
-class that was not pre-declined (see Move elimination). A move whose root
-is p0 is not counted, unless it reads the bypassed load. The registers that a group completing in cycle u can take are
+class (see Move elimination). A move whose root is p0 is not counted,
+unless it reads the bypassed load. The registers that a group completing in cycle u can take are
 those on the list at the start of cycle u − 1, less those taken in u − 1,
 and at most W. A register released by a commit accepted in cycle t is on the
 list from t + 3, so it can be allocated from t + 4. The order of allocation
@@ -677,17 +680,19 @@ overwrites it, or until the µop that made it is squashed.
 Rules of the buffer
 ~~~~~~~~~~~~~~~~~~~
 
-- **Share.** A group in R2 offers its shares to the buffer in every cycle
-  until it completes renaming. The shares accepted in the cycle it
-  completes take effect, and offers of earlier cycles have none. Shares of a register with an entry add to its
+- **Share.** A group in R2 offers the shares of its ported roots (see
+  Declines) to the buffer in every cycle until it completes renaming. The
+  shares accepted in the cycle it completes take effect, and offers of
+  earlier cycles have none. Shares of a register with an entry add to its
   ``referenced``. Shares of a register without one (a register allocated in
   the same group included) take the lowest free entry, with ``referenced``
   equal to the number of shares and the other counters zero. Only entries
   free at the start of the cycle can be taken.
 - **Limits.** ``referenced`` never exceeds 2\ :sup:`CounterBits` − 1 (7).
-  The buffer declines, in slot order, the shares of an entry past that
-  limit, and the shares of every register past the number of free entries,
-  counting registers in the slot order of their first share.
+  For a root whose register has an entry, the buffer accepts its shares in
+  slot order up to 7 − ``referenced`` and declines the rest. Roots whose
+  register has no entry take the free entries in the order of their root
+  numbers, and a root that finds no free entry is declined whole.
 - **Commit.** Each committed µop whose old mapping names a register with an
   entry adds one to ``committed``. When the new ``committed`` exceeds
   ``referenced`` (compared with one more bit, because one row can add six),
@@ -738,8 +743,8 @@ highest such lane, so it is appended to its list after that cycle's commit
 releases of lower lanes. It is on the list from the next cycle, and its
 entry is free from then on.
 
-Declines and pre-declines
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Declines
+~~~~~~~~
 
 The outcome of the offers in the cycle a group completes is final. Every
 accepted share takes effect, and every declined share is renamed as an
@@ -749,58 +754,53 @@ ordinary µops and declined shares alike. A source that passes through a
 declined share of its group reads that µop's new register (the youngest
 such µop on its way).
 
-The buffer declines the shares of one register in slot order, so the shares
-of a register that a group offers are all accepted, all declined, or
-accepted up to a slot and declined from it on. A move whose source passes
-through a declined move has that move's register as its root, so it is
-declined too.
+Shares are grouped by root. The root of an eliminated move is found by
+following its source through the older moves of its group, to a slot of the
+group or to an architectural register as it stood before the group. Two
+moves have the same root when they end at the same slot or at the same
+architectural register. A bypass has its load's slot for its root, and so
+does a move that reads the bypassed load. Moves whose root is p0 make no
+share and have no root.
 
-To avoid offers that would be declined, a share is renamed as an ordinary
-µop without an offer (pre-declined) in either case below. Both are decided
-in the cycle the group moves from R1 to R2.
+The roots of a group are numbered 1, 2, … in slot order of their first
+share, and the group has K = min(``SharePorts``, W) ports (4 in the default
+build). Before the buffer's rules apply:
 
-- Its source was read from the map (not written by an older µop of its
-  group or of the group then completing R2), and that mapping carries a
-  saturation hint. A hint is set on the source mapping of a move that the
-  buffer declines in the cycle its group completes, because its source's
-  entry was already at the limit. It is cleared when the mapping is
-  rewritten by a rename, a restore, a walk or an exception. Every hint is
-  also cleared in a cycle in which a trim, restore or walk lowers a
-  ``referenced`` that was at the limit, and that clear wins over a set in
-  the same cycle.
-- Its root needs a new entry that does not fit. Shares are grouped by root:
-  the same slot of the group, the same slot of the group completing R2, or
-  the same architectural register read from the map. The first share of a
-  root in slot order needs an entry, unless the root was read from the map
-  and that mapping carries a shared hint, and the other shares of the root
-  need none. The bypass is counted after every move of its group and needs
-  an entry unless its value register was read from a mapping with a shared
-  hint. A move that reads the bypassed load needs none. With the needs
-  numbered k = 1, 2, ... in that order, the root of the k-th need is
-  pre-declined with every share of that root when Q + k exceeds F. F is the
-  number of entries neither valid nor a zombie at the start of the cycle,
-  and Q the number of needs of the group completing R2 in that cycle.
+- every share of a root numbered above K is declined;
+- a root numbered K or below whose register equals the register of a root
+  with a lower number is declined whole. This happens when two
+  architectural registers map to one shared register, or when a bypass's
+  value register is also the root of a move. A register that the group
+  allocates never equals another root's.
 
-Moves whose root is p0 need no entry and are never pre-declined. The count
-of needs is an estimate, and the buffer's own rules decide. A shared hint
-is a bit per mapping, set when the mapping is written by an accepted share
-and cleared when it is written in any other way, by a restore, a walk or
-an exception copy, and by reset. It is not held in snapshots.
+The remaining roots are offered to the buffer, which declines under Limits
+above. Declines therefore come in slot order within a root, so the shares of
+a root are all accepted, all declined, or accepted up to a slot and declined
+from it on. A move whose source passes through a declined move has that
+move's root and a higher rank in it, so it is declined too.
 
-A pre-declined move is an ordinary µop, so a younger move that reads its
-destination shares the register the pre-declined move takes.
+Whether a predicted load whose producer leaves flight before its group
+completes (see Memory bypass) holds a root number is left free. Its load and
+the moves that read it are renamed as ordinary µops either way, and a model
+accepts the numbering with or without it.
 
-The pre-decline and the trim depend on the cycle in which commits, stalls
-and recoveries fall, so the outcome of each move is given by ``move_elim``.
-A model follows it and checks the rules it can see: an eliminated move
-takes its source's register, a register never has more than
-2\ :sup:`CounterBits` live mappings, at most ``ShareEntries`` registers have
-more than one, and a register is released exactly when its last live
-mapping ends by a commit.
+No share is renamed as an ordinary µop before it is offered, except for the
+two cases above. The block keeps no hint on the mappings of the map table
+and no count of free entries for the pipeline.
+
+The trim depends on the cycle in which commits and recoveries fall, so the
+outcome of each move is given by ``move_elim``. A model follows it and
+checks the rules it can see: an eliminated move takes its source's
+register, the declines of one root come in slot order, no root past K and
+no root naming a lower root's register is accepted, a register never has
+more than 2\ :sup:`CounterBits` live mappings, at most ``ShareEntries``
+registers have more than one, and a register is released exactly when its
+last live mapping ends by a commit.
 
 The log keeps a share flag per slot, so that the walk, the exception share
-walk and commit find the entry again. ``status_o.share_used`` counts the
-entries in use at the start of the cycle.
+walk and commit find the entry again. A row therefore holds shares of at
+most K registers. ``status_o.share_used`` counts the entries in use at the
+start of the cycle.
 
 Memory bypass
 -------------
@@ -840,9 +840,10 @@ Sharing
 Any other bypass is a share of the value register P under the rules of the
 buffer given under Move elimination: it adds one live mapping of P, counts
 against the limit on ``referenced`` and on free entries, and is declined
-and pre-declined like an eliminated move. In the count of the pre-decline
-for free entries, the bypass comes after every move of its group. A
-declined bypass renames the load as an ordinary µop.
+like an eliminated move. It is the first share of its root (see Declines),
+and the moves that read the load follow it. A declined bypass renames the
+load as an ordinary µop, and the moves that read it rank after it in its
+root, so they are declined with it.
 
 The producer is tested in the cycle in which the group completes renaming,
 whether its value register is p0 or not. A bypass whose producer is not in
@@ -893,8 +894,13 @@ place. All are zero in reset and in the first cycle after it.
      - moves among them, and moves eliminated
    * - ``zero_idiom``
      - zero idioms among them
-   * - ``predecline_*``, ``decline_*``
-     - share requests declined before or at the buffer, by cause
+   * - ``decline_saturated``
+     - shares declined at the limit on ``referenced``
+   * - ``decline_full``
+     - shares of a root declined for want of a free entry
+   * - ``decline_ports``
+     - shares of a root numbered above K or naming the register of a lower
+       root
    * - ``trim``
      - a buffer entry was trimmed
    * - ``byp_predicted``
@@ -934,8 +940,7 @@ The block has one clock domain, so a reset applies to all of it. While
 ``rst_ni`` is low every ready and valid output is low, and no transfer is
 accepted. Reset leaves the maps and lists as stated under Register name
 space, row 0 as both the next row and the commit position, every snapshot
-free, the buffer empty, every saturation and shared hint clear and no
-recovery in progress. Every ready output is driven by a flop that
+free, the buffer empty and no recovery in progress. Every ready output is driven by a flop that
 rises at the first clock edge at which ``rst_ni`` is high, so a transfer can
 be made in the first cycle after reset. State that reset does not clear
 (the rename log contents and snapshot contents) is never read before it is
