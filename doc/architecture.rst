@@ -242,7 +242,8 @@ snapshots are cleared when their entry is freed or becomes a zombie.
 
 Each entry of a build with memory bypass has a bypass bit, set when a
 bypass share is applied and cleared with the entry. The bypass is the first
-share of its port, so it is applied whenever the port's count is nonzero. An
+share of its port, so it is applied whenever the port's accepted count is
+nonzero. An
 entry without the bit trims on ``committed`` alone, like the
 move-elimination build, and a trim lowers ``retired`` only when it is at
 least one. The retired counter, the bypass bit and the retire port cost
@@ -270,13 +271,17 @@ ordinary µop (cause ``decline_ports``). For each port R1 registers the root
 pointer, the count, the capture count and the bypass flag, and for each
 slot its port and its rank in the root.
 
-R2 forms each port's register with one select, like an operand. Roots with
-different pointers can still name one register (two architectural
-registers mapped to one shared register, or a value register from the
-rename log). R2 compares the registers of the ports that the group does not
-allocate, pairwise, and a port that names the register of a lower port is
-not offered. Its shares are declined with cause ``decline_ports``. The
-compares use registered values and run beside the buffer's match.
+R2 forms each port's register with one select, like an operand, from the
+slot of the port's first share. Roots with different pointers can still
+name one register: two architectural registers mapped to one shared
+register, a value register from the rename log, or a store of the group
+whose data register an older slot allocates and which a bypass and a move
+both reach. R2 compares the early registers of all ports pairwise, and a
+port that names the register of a lower live port is not offered. Its
+shares are declined with cause ``decline_ports``. A register allocated by
+the group has one early name, whichever root reaches it, and distinct
+slots have distinct early names, so the compare finds every such case. The
+compares run beside the buffer's match.
 
 A slot is declined when its rank exceeds its port's accepted count, or when
 its port was not offered. Each slot that can take a register has W + 1
@@ -299,8 +304,9 @@ the buffer, counted in the harness on the default build with pre-decline
 and hints switched off in a scratch copy of the RTL (``replay_moves``,
 ``replay_move_calls``, ``replay_move_loop``, ``replay_move_pressure`` and
 ``bypass_store_reload``, seed 1). Groups without a share are left out. The
-last columns give the shares whose root is numbered K or later, which a
-K-port buffer declines.
+last columns give the shares whose root is numbered above K, which a
+K-port buffer declines. The counts are of distinct registers, so they leave
+out the roots that R2 declines for naming a lower root's register.
 
 .. list-table::
    :header-rows: 1
@@ -376,8 +382,8 @@ With K = 3, 573 of the 12,000 shares of ``moves.S`` would be declined, which
 would take its figure below the 88.69% it has now. K = 4 declines 38 there
 and none in ``move_calls.c``. ``move_pressure.S`` fills the buffer on
 purpose, and most of its shares past the ports would be declined as full
-anyway. The counts are of distinct registers, so two roots with one
-register count once here.
+anyway. The figure of ``moves.S`` with the port limit and the duplicate
+rule of the built RTL is given in the known issues.
 
 Memory bypass
 -------------
@@ -620,8 +626,11 @@ lower bounds.
 
 With 194 µm² in units without a budget (mostly the free lists' late pop
 select), the estimate comes to about 5,550 µm² of features against the
-2,662 µm² that the target allows, a ratio near 1.42. The plan does not meet
-the area target. The buffer alone is 1,400 µm² over its budget. Of the
+2,660 µm² that the target allows, a ratio near 1.42. The plan saves about
+780 µm² of the 3,670 µm² excess and leaves about 2,890 µm² over, more once
+the two lower bounds are filled in. It does not meet the area target, and
+we name no cut that covers the rest. The miss is listed in the known
+issues against the requirement's figure. The buffer alone is 1,400 µm² over its budget. Of the
 2,455 µm² of the buffer synthesized alone, the snapshots (storage, capture
 and restore) take about 895 µm², and the six commit lanes, with the
 committed counters and the trim that only commits drive, about 895 µm²
@@ -690,9 +699,11 @@ by register with pairwise compares of the slots' registers and share flags,
 numbers the registers in slot order of their first share, and sends each
 with the count of its squashed shares on its own port. An assertion checks
 the bound of K registers per row. The compares are made a cycle ahead, on
-the row that the rename log reads into its walk register, and the port of
-each slot and the register of each port are registered beside it, so only
-the count of the slots still to be undone is formed in the walk cycle.
+the row that the rename log reads into its walk register, and only their
+15 result bits are registered beside the row. The numbering, the port
+registers and the counts of the slots still to be undone are formed in the
+walk cycle, which keeps the read-ahead cycle (next row, log read, share
+flags) to one compare more than before.
 
 Snapshots resolved during a recovery are freed at the end of its last
 cycle, not in the first idle cycle after it. By then the branch may have

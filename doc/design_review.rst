@@ -17,8 +17,10 @@ the same way before it was built (BY rows). The change that renames a
 declined share in the cycle its group completes, counts buffer entries by
 root and trims entries without a bypass share on ``committed`` alone was
 reviewed the same way from the requirements, the interface specification
-and the plan (DC rows; DC-1 was found while the plan was written). The
-table keeps each finding with
+and the plan (DC rows; DC-1 was found while the plan was written). The lean
+sharing datapath (root ports, no pre-decline and no hints) was reviewed the
+same way from the requirements, the architecture and the interface
+specification (LS rows). The table keeps each finding with
 its fix and the test or run that covers it. A finding whose part is not
 built in this release names the test that the test plan holds for it.
 
@@ -408,3 +410,63 @@ built in this release names the test that the test plan holds for it.
      - area
      - R1 reads it on the rs1 and rs2 ports only.
      - ``make synth``
+   * - LS-1
+     - A store of the group whose data register slot 0 allocates is the
+       producer of a bypass, and a move of the group reads the same
+       register. The load's root and slot 0's root name one register that
+       the group allocates, the duplicate compare skipped allocated ports,
+       and two entries were taken for one register.
+     - data corruption
+     - R2 compares the early registers of all ports, allocated ones
+       included, and the later port is declined. The interface
+       specification names the case.
+     - buffer assertions ``a_ports_distinct`` and ``a_unique_tags`` in every
+       directed and harness run; no directed test of the case yet
+   * - LS-2
+     - ``moves.S`` loses the shares of roots past K and of roots that name
+       a lower root's register, which the K table did not count.
+     - move target
+     - The built RTL's figure is measured with both rules and recorded in
+       the known issues. K stays 4.
+     - ``replay_moves``, ``movelim_replay_moves``
+   * - LS-3
+     - The estimate leaves about 2,890 µm² over the 2,660 µm² allowance,
+       and the plan named no cut for it. The allowance was written two ways.
+     - area target
+     - The miss is listed in the known issues against the requirement's
+       figure. The allowance is written as 2,660 µm² throughout.
+     - ``make synth``
+   * - LS-4
+     - The walk's read-ahead cycle held the next-row choice, the log read,
+       the pairwise compares, the numbering and the port register select in
+       series, about 24 levels.
+     - timing
+     - Only the compare bits are registered beside the row. Numbering and
+       the port registers are formed in the walk cycle.
+     - ``make synth`` (group ``recovery_walk``)
+   * - LS-5
+     - A bypass port at an entry with no headroom has count 1 and accepted
+       0, and the plan set the bypass bit from the count.
+     - throughput
+     - The bit is set when the accepted count is nonzero.
+     - sharing buffer unit testbench
+   * - LS-6
+     - A bypass of p0 cannot be known in R1, so R1 may number its root,
+       and a model that gives it none numbers later roots one lower.
+     - specification fault
+     - The numbering of a p0 bypass and of the moves that read it is left
+       free, like that of a producer that leaves flight.
+     - interface specification, Declines
+   * - LS-7
+     - The K table's text said "numbered K or later" for counts of roots
+       numbered above K.
+     - documentation
+     - The text says "above K".
+     - none needed
+   * - LS-8
+     - In the formal build K equals W, so no group can exceed the ports and
+       the proofs never reach the port limit or the bound per walked row.
+     - verification gap
+     - The formal build has one share port.
+     - formal build in the directed and harness tests; the proofs are run
+       with the formal environment

@@ -66,7 +66,7 @@ fields.
 The package names five builds: ``RmrCfgDefault`` (both features),
 ``RmrCfgPlain`` (neither), ``RmrCfgMovElim``, ``RmrCfgMemByp`` and
 ``RmrCfgFormal`` (two wide, four architectural and twelve physical registers
-per class, four rows, two snapshots, a four-entry buffer). The formal build
+per class, four rows, two snapshots, a four-entry buffer, one share port). The formal build
 uses only the low two bits of every architectural register field of an
 instruction. Widths written log2(n) below are rounded up.
 
@@ -770,8 +770,8 @@ build). Before the buffer's rules apply:
 - a root numbered K or below whose register equals the register of a root
   with a lower number is declined whole. This happens when two
   architectural registers map to one shared register, or when a bypass's
-  value register is also the root of a move. A register that the group
-  allocates never equals another root's.
+  value register is also the root of a move, which includes a store of the
+  group whose data register an older slot of the group allocates.
 
 The remaining roots are offered to the buffer, which declines under Limits
 above. Declines therefore come in slot order within a root, so the shares of
@@ -779,10 +779,13 @@ a root are all accepted, all declined, or accepted up to a slot and declined
 from it on. A move whose source passes through a declined move has that
 move's root and a higher rank in it, so it is declined too.
 
-Whether a predicted load whose producer leaves flight before its group
-completes (see Memory bypass) holds a root number is left free. Its load and
-the moves that read it are renamed as ordinary µops either way, and a model
-accepts the numbering with or without it.
+Two cases of a predicted load are left free: a load whose producer leaves
+flight before its group completes (see Memory bypass), and a load whose
+producer's value register is p0. Whether such a load holds a root number,
+and whether the moves that read it hold one, is left free, and a model
+accepts the numbering with or without them. In the first case the load and
+the moves that read it are renamed as ordinary µops, and in the second they
+are mapped to p0 without a share.
 
 No share is renamed as an ordinary µop before it is offered, except for the
 two cases above. The block keeps no hint on the mappings of the map table
