@@ -202,9 +202,9 @@ of ``CounterBits``. A register with no entry is singly mapped.
 The rename side has K ports, K = min(``SharePorts``, W), with
 ``SharePorts`` = 4 in the default build. A port carries one root register
 of the group in R2: its class and number, whether the group allocates it,
-its final tag, the number of shares it offers, how many of them lie at or
-before the branch of a snapshot taken by the group, and whether its first
-share is the bypassed load. No two ports of a cycle name one register, so an
+its final tag, the number of shares it offers, a mask of the ranks that lie
+at or before the branch of a snapshot taken by the group, and a mask with
+the rank of the bypassed load. No two ports of a cycle name one register, so an
 entry is hit by at most one port and no pairwise grouping is needed.
 
 Each port is compared with every entry. A port that matches an entry gets
@@ -234,16 +234,14 @@ storage written only at capture. The bias is zeroed when the entry is
 allocated.
 
 Snapshot capture stores the buffer's next state, less the shares of slots
-younger than the branch. Declines come in slot order within a root, so the
-shares a snapshot keeps are min(capture count, accepted count) of each
-port. A capture never meets a restore, a walk or a trim, so the stored
+younger than the branch. Declines come in rank order, so the shares a
+snapshot keeps are the accepted ranks that the port's snapshot mask holds. A capture never meets a restore, a walk or a trim, so the stored
 value is the current biased value plus those shares. Valid bits of the
 snapshots are cleared when their entry is freed or becomes a zombie.
 
 Each entry of a build with memory bypass has a bypass bit, set when a
-bypass share is applied and cleared with the entry. The bypass is the first
-share of its port, so it is applied whenever the port's accepted count is
-nonzero. An
+bypass share is applied and cleared with the entry. The bypass is applied
+when the port accepts the rank that its bypass mask names. An
 entry without the bit trims on ``committed`` alone, like the
 move-elimination build, and a trim lowers ``retired`` only when it is at
 least one. The retired counter, the bypass bit and the retire port cost
@@ -277,11 +275,17 @@ name one register: two architectural registers mapped to one shared
 register, a value register from the rename log, or a store of the group
 whose data register an older slot allocates and which a bypass and a move
 both reach. R2 compares the early registers of all ports pairwise, and a
-port that names the register of a lower live port is not offered. Its
-shares are declined with cause ``decline_ports``. A register allocated by
-the group has one early name, whichever root reaches it, and distinct
-slots have distinct early names, so the compare finds every such case. The
-compares run beside the buffer's match.
+port that names the register of a lower live port joins the lowest such
+port. Its shares rank after those of the target and of the joining ports
+below it, so each slot's rank is shifted by the counts below it, and the
+target offers the sum. The snapshot and bypass ranks go to the buffer as
+masks over the joined order, and the buffer keeps the accepted ranks that
+a mask holds. A register allocated by the group has one early name,
+whichever root reaches it, and distinct slots have distinct early names,
+so the compare finds every such case. The compares and shifts use early
+values and run beside the buffer's match. Joining instead of declining
+keeps ``move_calls.c`` at every move eliminated, where swaps and argument
+moves often reach one register under two names.
 
 A slot is declined when its rank exceeds its port's accepted count, or when
 its port was not offered. Each slot that can take a register has W + 1
@@ -305,8 +309,9 @@ and hints switched off in a scratch copy of the RTL (``replay_moves``,
 ``replay_move_calls``, ``replay_move_loop``, ``replay_move_pressure`` and
 ``bypass_store_reload``, seed 1). Groups without a share are left out. The
 last columns give the shares whose root is numbered above K, which a
-K-port buffer declines. The counts are of distinct registers, so they leave
-out the roots that R2 declines for naming a lower root's register.
+K-port buffer declines. The counts are of distinct registers, and roots
+that name one register are counted once. In the RTL such roots can still
+take two ports, which the table does not show.
 
 .. list-table::
    :header-rows: 1
@@ -382,8 +387,7 @@ With K = 3, 573 of the 12,000 shares of ``moves.S`` would be declined, which
 would take its figure below the 88.69% it has now. K = 4 declines 38 there
 and none in ``move_calls.c``. ``move_pressure.S`` fills the buffer on
 purpose, and most of its shares past the ports would be declined as full
-anyway. The figure of ``moves.S`` with the port limit and the duplicate
-rule of the built RTL is given in the known issues.
+anyway. The figures of the built RTL are given in the known issues.
 
 Memory bypass
 -------------
@@ -563,7 +567,7 @@ and six rename ports. The Estimate column is drawn from synthesized parts:
 - the other parts as they are.
 
 The port logic of R1 and R2 (root numbering, per-port counts, the port
-register select and the duplicate compares) and the walk's grouping in
+register select and the compares of ports that meet) and the walk's grouping in
 recovery were not synthesized before this estimate, so those two rows are
 lower bounds.
 

@@ -418,16 +418,18 @@ built in this release names the test that the test plan holds for it.
        and two entries were taken for one register.
      - data corruption
      - R2 compares the early registers of all ports, allocated ones
-       included, and the later port is declined. The interface
-       specification names the case.
+       included, and the later port joins the lower one, so one entry takes
+       both. The interface specification names the case.
      - buffer assertions ``a_ports_distinct`` and ``a_unique_tags`` in every
        directed and harness run; no directed test of the case yet
    * - LS-2
      - ``moves.S`` loses the shares of roots past K and of roots that name
        a lower root's register, which the K table did not count.
      - move target
-     - The built RTL's figure is measured with both rules and recorded in
-       the known issues. K stays 4.
+     - Roots that meet on one register join instead of being declined,
+       because declining them lost moves of ``move_calls.c`` in the
+       harness. K stays 4, and the built RTL's figures are recorded in the
+       known issues.
      - ``replay_moves``, ``movelim_replay_moves``
    * - LS-3
      - The estimate leaves about 2,890 µm² over the 2,660 µm² allowance,

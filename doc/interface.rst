@@ -689,10 +689,10 @@ Rules of the buffer
   equal to the number of shares and the other counters zero. Only entries
   free at the start of the cycle can be taken.
 - **Limits.** ``referenced`` never exceeds 2\ :sup:`CounterBits` − 1 (7).
-  For a root whose register has an entry, the buffer accepts its shares in
-  slot order up to 7 − ``referenced`` and declines the rest. Roots whose
-  register has no entry take the free entries in the order of their root
-  numbers, and a root that finds no free entry is declined whole.
+  For a register with an entry, the buffer accepts its shares in order (see
+  Declines) up to 7 − ``referenced`` and declines the rest. Registers
+  without an entry take the free entries in the order of their lowest root
+  numbers, and one that finds no free entry has all its shares declined.
 - **Commit.** Each committed µop whose old mapping names a register with an
   entry adds one to ``committed``. When the new ``committed`` exceeds
   ``referenced`` (compared with one more bit, because one row can add six),
@@ -764,20 +764,21 @@ share and have no root.
 
 The roots of a group are numbered 1, 2, … in slot order of their first
 share, and the group has K = min(``SharePorts``, W) ports (4 in the default
-build). Before the buffer's rules apply:
+build). Every share of a root numbered above K is declined before the
+buffer's rules apply.
 
-- every share of a root numbered above K is declined;
-- a root numbered K or below whose register equals the register of a root
-  with a lower number is declined whole. This happens when two
-  architectural registers map to one shared register, or when a bypass's
-  value register is also the root of a move, which includes a store of the
-  group whose data register an older slot of the group allocates.
-
-The remaining roots are offered to the buffer, which declines under Limits
-above. Declines therefore come in slot order within a root, so the shares of
-a root are all accepted, all declined, or accepted up to a slot and declined
-from it on. A move whose source passes through a declined move has that
-move's root and a higher rank in it, so it is declined too.
+Roots numbered K or below can name one register. This happens when two
+architectural registers map to one shared register, or when a bypass's
+value register is also the root of a move, which includes a store of the
+group whose data register an older slot of the group allocates. Such roots
+join: the buffer takes their shares as those of one register, ordered by
+root number and in slot order within a root. Under Limits above, the
+shares of a register are accepted in that order up to the limit, and the
+rest are declined. So the shares of a root are all accepted, all declined,
+or accepted up to a slot and declined from it on, and a root is declined
+only when every root of the same register with a higher number is declined
+whole. A move whose source passes through a declined move has that move's
+root and a higher rank in it, so it is declined too.
 
 Two cases of a predicted load are left free: a load whose producer leaves
 flight before its group completes (see Memory bypass), and a load whose
@@ -794,8 +795,8 @@ and no count of free entries for the pipeline.
 The trim depends on the cycle in which commits and recoveries fall, so the
 outcome of each move is given by ``move_elim``. A model follows it and
 checks the rules it can see: an eliminated move takes its source's
-register, the declines of one root come in slot order, no root past K and
-no root naming a lower root's register is accepted, a register never has
+register, the declines of one register come in the order given above, no
+root past K is accepted, a register never has
 more than 2\ :sup:`CounterBits` live mappings, at most ``ShareEntries``
 registers have more than one, and a register is released exactly when its
 last live mapping ends by a commit.
@@ -902,8 +903,7 @@ place. All are zero in reset and in the first cycle after it.
    * - ``decline_full``
      - shares of a root declined for want of a free entry
    * - ``decline_ports``
-     - shares of a root numbered above K or naming the register of a lower
-       root
+     - shares of a root numbered above K
    * - ``trim``
      - a buffer entry was trimmed
    * - ``byp_predicted``
