@@ -16,19 +16,11 @@ module rmr_map_table
     input  logic [Ports-1:0]               read_fp_i,
     input  logic [Ports-1:0][ArchBits-1:0] read_arch_i,
     output logic [Ports-1:0][PregBits-1:0] read_preg_o,
-    output logic [Ports-1:0]               read_hint_o,
-    output logic [Ports-1:0]               read_shared_o,
-
-    input logic [W-1:0]               hint_set_valid_i,
-    input logic [W-1:0]               hint_set_fp_i,
-    input logic [W-1:0][ArchBits-1:0] hint_set_arch_i,
-    input logic                       hint_clear_i,
 
     input logic [W-1:0]               write_valid_i,
     input logic [W-1:0]               write_fp_i,
     input logic [W-1:0][ArchBits-1:0] write_arch_i,
     input logic [W-1:0][PregBits-1:0] write_preg_i,
-    input logic [W-1:0]               write_shared_i, // the mapping is an accepted share
 
     input logic                snap_capture_i,
     input logic [SnapBits-1:0] snap_id_i,
@@ -203,127 +195,6 @@ module rmr_map_table
     end
   end
 
-  // SATURATION HINTS
-  // A clear wins over a set in the same cycle, because a trim can lower the very entry whose
-  // decline sets the hint, and a hint left on an entry below the limit would never be cleared.
-  // Every rewrite of the mapping wins too.
-  if (Cfg.MovElim) begin : gen_hint
-    logic [ IntArch-1:1] int_hint_q;
-    logic [ IntArch-1:1] int_hint_d;
-    logic [  FpArch-1:0] fp_hint_q;
-    logic [  FpArch-1:0] fp_hint_d;
-    logic [ArchSpan-1:0] int_hint_view;
-    logic [ArchSpan-1:0] fp_hint_view;
-
-    always_comb begin
-      for (int n = 1; n < IntArch; n++) begin
-        int_hint_d[n] = int_hint_q[n];
-        for (int j = 0; j < W; j++) begin
-          if (hint_set_valid_i[j] && !hint_set_fp_i[j] && hint_set_arch_i[j] == ArchBits'(n)) begin
-            int_hint_d[n] = 1'b1;
-          end
-        end
-        if (|int_write_hit[n] || |int_undo_hit[n] || restore_i || copy_i || hint_clear_i) begin
-          int_hint_d[n] = 1'b0;
-        end
-      end
-      for (int n = 0; n < FpArch; n++) begin
-        fp_hint_d[n] = fp_hint_q[n];
-        for (int j = 0; j < W; j++) begin
-          if (hint_set_valid_i[j] && hint_set_fp_i[j] && hint_set_arch_i[j] == ArchBits'(n)) begin
-            fp_hint_d[n] = 1'b1;
-          end
-        end
-        if (|fp_write_hit[n] || |fp_undo_hit[n] || restore_i || copy_i || hint_clear_i) begin
-          fp_hint_d[n] = 1'b0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        int_hint_q <= '0;
-        fp_hint_q  <= '0;
-      end else begin
-        int_hint_q <= int_hint_d;
-        fp_hint_q  <= fp_hint_d;
-      end
-    end
-
-    // Reads see the hints as they stand, like the mapping reads.
-    always_comb begin
-      int_hint_view = '0;
-      fp_hint_view = '0;
-      int_hint_view[IntArch-1:1] = int_hint_q;
-      fp_hint_view[FpArch-1:0] = fp_hint_q;
-      for (int p = 0; p < Ports; p++) begin
-        read_hint_o[p] = read_fp_i[p] ? fp_hint_view[read_arch_i[p]] : int_hint_view[read_arch_i[p]];
-      end
-    end
-  end else begin : gen_no_hint
-    logic unused_hint;
-
-    assign read_hint_o = '0;
-    assign unused_hint = ^{hint_set_valid_i, hint_set_fp_i, hint_set_arch_i, hint_clear_i};
-  end
-
-  // SHARED HINTS
-  // The bit follows the mapping of the youngest writer. Every other change of the mapping clears
-  // it, and snapshots do not hold it, so a restore clears them all.
-  if (rmr_sharing(Cfg)) begin : gen_shared
-    logic [ IntArch-1:1] int_shared_q;
-    logic [ IntArch-1:1] int_shared_d;
-    logic [  FpArch-1:0] fp_shared_q;
-    logic [  FpArch-1:0] fp_shared_d;
-    logic [ArchSpan-1:0] int_shared_view;
-    logic [ArchSpan-1:0] fp_shared_view;
-
-    always_comb begin
-      for (int n = 1; n < IntArch; n++) begin
-        int_shared_d[n] = int_shared_q[n];
-        if (|int_write_hit[n]) begin
-          int_shared_d[n] = |(youngest(int_write_hit[n]) & write_shared_i);
-        end else if (|int_undo_hit[n] || restore_i || copy_i) begin
-          int_shared_d[n] = 1'b0;
-        end
-      end
-      for (int n = 0; n < FpArch; n++) begin
-        fp_shared_d[n] = fp_shared_q[n];
-        if (|fp_write_hit[n]) begin
-          fp_shared_d[n] = |(youngest(fp_write_hit[n]) & write_shared_i);
-        end else if (|fp_undo_hit[n] || restore_i || copy_i) begin
-          fp_shared_d[n] = 1'b0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        int_shared_q <= '0;
-        fp_shared_q  <= '0;
-      end else begin
-        int_shared_q <= int_shared_d;
-        fp_shared_q  <= fp_shared_d;
-      end
-    end
-
-    always_comb begin
-      int_shared_view = '0;
-      fp_shared_view = '0;
-      int_shared_view[IntArch-1:1] = int_shared_q;
-      fp_shared_view[FpArch-1:0] = fp_shared_q;
-      for (int p = 0; p < Ports; p++) begin
-        read_shared_o[p] = read_fp_i[p] ? fp_shared_view[read_arch_i[p]]
-                                        : int_shared_view[read_arch_i[p]];
-      end
-    end
-  end else begin : gen_no_shared
-    logic unused_shared;
-
-    assign read_shared_o = '0;
-    assign unused_shared = ^write_shared_i;
-  end
-
   // Unused x0 entry of the architectural map
   logic unused_commit_x0;
   assign unused_commit_x0 = ^commit_int_i[0];
@@ -408,90 +279,6 @@ module rmr_map_table
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !undo_valid_i[j] || int'(undo_arch_i[j]) < (undo_fp_i[j] ? FpArch : IntArch))
     else $error("slot %0d undoes a register the map lacks", j);
-  end
-
-  // Hints are set by a declined share, so the pipeline is busy and no recovery step runs.
-  a_hint_set_not_in_recovery :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(|hint_set_valid_i) || !(restore_i || undoing || copy_i))
-  else $error("hint set during a restore, walk or copy");
-
-  for (genvar j = 0; j < W; j++) begin : gen_hint_checks
-    a_hint_set_in_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !hint_set_valid_i[j] || (hint_set_fp_i[j] ? int'(hint_set_arch_i[j]) < FpArch
-                                                : hint_set_arch_i[j] != '0 && int'(hint_set_arch_i[j]) < IntArch))
-    else $error("slot %0d sets the hint of a register the map lacks", j);
-  end
-
-  if (Cfg.MovElim) begin : gen_hint_assertions
-    a_hint_cleared_by_recovery :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      restore_i || copy_i |=> gen_hint.int_hint_q == '0 && gen_hint.fp_hint_q == '0)
-    else $error("a hint survives a restore or copy");
-
-    for (genvar n = 1; n < IntArch; n++) begin : gen_int_entry
-      a_hint_cleared_by_rewrite :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        |int_write_hit[n] || |int_undo_hit[n] |=> !gen_hint.int_hint_q[n])
-      else $error("x%0d was rewritten and kept its hint", n);
-    end
-
-    for (genvar n = 0; n < FpArch; n++) begin : gen_fp_entry
-      a_hint_cleared_by_rewrite :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        |fp_write_hit[n] || |fp_undo_hit[n] |=> !gen_hint.fp_hint_q[n])
-      else $error("f%0d was rewritten and kept its hint", n);
-    end
-  end else begin : gen_no_hint_assertions
-    a_no_hint_set :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) hint_set_valid_i == '0)
-    else $error("hint set in a build without move elimination");
-  end
-
-  if (rmr_sharing(Cfg)) begin : gen_shared_assertions
-    a_shared_cleared_by_recovery :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      restore_i || copy_i |=> gen_shared.int_shared_q == '0 && gen_shared.fp_shared_q == '0)
-    else $error("a shared hint survives a restore or copy");
-
-    for (genvar n = 1; n < IntArch; n++) begin : gen_int_entry
-      logic written_shared;  // the youngest write of the entry carries the hint
-      assign written_shared = |(youngest(int_write_hit[n]) & write_shared_i);
-
-      a_shared_follows_writer :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        |int_write_hit[n] |=> gen_shared.int_shared_q[n] == $past(
-          written_shared
-      ))
-      else $error("x%0d has a shared hint other than its last writer's", n);
-
-      a_shared_cleared_by_undo :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        |int_undo_hit[n] |=> !gen_shared.int_shared_q[n])
-      else $error("x%0d was undone and kept its shared hint", n);
-    end
-
-    for (genvar n = 0; n < FpArch; n++) begin : gen_fp_entry
-      logic written_shared;  // the youngest write of the entry carries the hint
-      assign written_shared = |(youngest(fp_write_hit[n]) & write_shared_i);
-
-      a_shared_follows_writer :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        |fp_write_hit[n] |=> gen_shared.fp_shared_q[n] == $past(
-          written_shared
-      ))
-      else $error("f%0d has a shared hint other than its last writer's", n);
-
-      a_shared_cleared_by_undo :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        |fp_undo_hit[n] |=> !gen_shared.fp_shared_q[n])
-      else $error("f%0d was undone and kept its shared hint", n);
-    end
-  end else begin : gen_no_shared_assertions
-    a_no_shared_write :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) write_shared_i == '0)
-    else $error("shared mapping written in a build without sharing");
   end
 
 `ifndef SYNTHESIS

@@ -12,6 +12,7 @@ package rmr_pkg;
     int unsigned Snapshots;
     int unsigned ShareEntries;
     int unsigned CounterBits;
+    int unsigned SharePorts;       // root registers a group can share, at most Width
     bit          MovElim;
     bit          MemByp;
     int unsigned PcBits;           // PC bits the predictor hashes
@@ -38,6 +39,7 @@ package rmr_pkg;
       Snapshots: 12,
       ShareEntries: 32,
       CounterBits: 3,
+      SharePorts: 4,
       MovElim: 1'b1,
       MemByp: 1'b1,
       PcBits: 16,
@@ -77,6 +79,7 @@ package rmr_pkg;
       Snapshots: 2,
       ShareEntries: 4,
       CounterBits: 3,
+      SharePorts: 1,
       MovElim: 1'b1,
       MemByp: 1'b1,
       PcBits: 4,
@@ -156,6 +159,11 @@ package rmr_pkg;
 
   function automatic int unsigned rmr_share_count_bits(rmr_cfg_t cfg);
     return rmr_bits(cfg.ShareEntries + 1);
+  endfunction
+
+  // Rename-side ports of the sharing buffer, one per root register of a group
+  function automatic int unsigned rmr_share_ports(rmr_cfg_t cfg);
+    return (cfg.SharePorts < cfg.Width) ? cfg.SharePorts : cfg.Width;
   endfunction
 
   function automatic int unsigned rmr_entry_bits(rmr_cfg_t cfg);

@@ -81,10 +81,9 @@ module rmr_rat
       logic [CountBits-1:0] move_eligible;
       logic [CountBits-1:0] move_eliminated;
       logic [CountBits-1:0] zero_idiom;
-      logic [CountBits-1:0] predecline_saturated;
-      logic [CountBits-1:0] predecline_full;
       logic [CountBits-1:0] decline_saturated;
       logic [CountBits-1:0] decline_full;
+      logic [CountBits-1:0] decline_ports;
       logic                 trim;
       logic                 byp_predicted;
       logic                 byp_made;
@@ -140,6 +139,7 @@ module rmr_rat
   localparam int unsigned IntArch = Cfg.IntArchRegs;
   localparam int unsigned FpArch = Cfg.FpArchRegs;
   localparam int unsigned Ports = 4 * W;
+  localparam int unsigned SharePorts = rmr_share_ports(Cfg);
   localparam bit Sharing = rmr_sharing(Cfg);
   localparam int unsigned DistBits = rmr_dist_bits(Cfg);
   localparam int unsigned SeqBits = rmr_seq_bits(Cfg);
@@ -210,17 +210,10 @@ module rmr_rat
   logic        [         Ports-1:0]                map_read_fp;
   logic        [         Ports-1:0][ ArchBits-1:0] map_read_arch;
   logic        [         Ports-1:0][ PregBits-1:0] map_read_preg;
-  logic        [         Ports-1:0]                map_read_hint;
-  logic        [         Ports-1:0]                map_read_shared;
-  logic        [             W-1:0]                hint_set_valid;
-  logic        [             W-1:0]                hint_set_fp;
-  logic        [             W-1:0][ ArchBits-1:0] hint_set_arch;
-  logic                                            hint_clear;
   logic        [             W-1:0]                map_write_valid;
   logic        [             W-1:0]                map_write_fp;
   logic        [             W-1:0][ ArchBits-1:0] map_write_arch;
   logic        [             W-1:0][ PregBits-1:0] map_write_preg;
-  logic        [             W-1:0]                map_write_shared;
   logic        [       IntArch-1:0][ PregBits-1:0] commit_int_map;
   logic        [        FpArch-1:0][ PregBits-1:0] commit_fp_map;
 
@@ -265,6 +258,7 @@ module rmr_rat
   logic        [       RowBits-1:0]                walk_row;
   logic        [       RowBits-1:0]                walk_row_next;
   log_entry_t  [             W-1:0]                walk_entry;
+  log_entry_t  [             W-1:0]                walk_entry_next;
   logic        [   Cfg.RobRows-1:0][CountBits-1:0] row_len;
   logic        [   Cfg.RobRows-1:0][CountBits-1:0] row_len_next;
   logic                                            cut;
@@ -285,22 +279,23 @@ module rmr_rat
   logic        [     CountBits-1:0]                fp_return;
   logic                                            rec_copy;
   logic                                            rec_walk_cycle;
-  logic        [             W-1:0]                unshare_valid;
-  logic        [             W-1:0]                unshare_fp;
-  logic        [             W-1:0][ PregBits-1:0] unshare_preg;
+  logic        [    SharePorts-1:0]                unshare_valid;
+  logic        [    SharePorts-1:0]                unshare_fp;
+  logic        [    SharePorts-1:0][ PregBits-1:0] unshare_preg;
+  logic        [    SharePorts-1:0][CountBits-1:0] unshare_count;
   logic        [   Cfg.RobRows-1:0]                row_share;
 
-  logic        [             W-1:0]                share_valid;
-  logic        [             W-1:0]                share_fp;
-  logic        [             W-1:0][ PregBits-1:0] share_preg;
-  logic        [             W-1:0]                share_new;
-  logic        [             W-1:0]                share_bypass;
-  logic        [             W-1:0][ PregBits-1:0] share_tag;
-  logic        [             W-1:0]                share_decline;
-  logic        [             W-1:0]                share_saturated;
-  logic        [             W-1:0]                share_limit;
+  logic        [    SharePorts-1:0]                share_valid;
+  logic        [    SharePorts-1:0]                share_fp;
+  logic        [    SharePorts-1:0][ PregBits-1:0] share_preg;
+  logic        [    SharePorts-1:0]                share_new;
+  logic        [    SharePorts-1:0][ PregBits-1:0] share_tag;
+  logic        [    SharePorts-1:0][CountBits-1:0] share_count;
+  logic        [    SharePorts-1:0][        W-1:0] share_capture;
+  logic        [    SharePorts-1:0][        W-1:0] share_bypass;
+  logic        [    SharePorts-1:0][        W-1:0] share_accept;
+  logic        [    SharePorts-1:0]                share_full;
   logic                                            share_apply;
-  logic        [ShareCountBits-1:0]                share_free_entries;
   logic        [ShareCountBits-1:0]                share_used;
   logic                                            trim;
   logic        [             W-1:0]                share_commit_valid;
@@ -356,121 +351,108 @@ module rmr_rat
       .log_entry_t   (log_entry_t),
       .pred_info_t   (pred_info_t)
   ) u_rename_pipe (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .decode_valid_i      (decode_valid_i),
-      .decode_ready_o      (decode_ready_o),
-      .decode_req_i        (decode_req_i),
-      .dispatch_valid_o    (dispatch_valid_o),
-      .dispatch_ready_i    (dispatch_ready_i),
-      .dispatch_rsp_o      (dispatch_rsp_o),
-      .lookup_o            (lookup),
-      .lookup_first_o      (lookup_first),
-      .lookup_load_o       (lookup_load),
-      .lookup_pc_o         (lookup_pc),
-      .lookup_history_o    (lookup_history),
-      .r1_row_o            (r1_row),
-      .pred_valid_i        (pred_valid),
-      .pred_confident_i    (pred_confident),
-      .pred_info_i         (pred_info),
-      .pred_row_i          (pred_row),
-      .prod_row_o          (prod_row),
-      .prod_entry_i        (prod_entry),
-      .r1_group_o          (r1_group),
-      .r1_dec_i            (r1_dec),
-      .map_read_fp_o       (map_read_fp),
-      .map_read_arch_o     (map_read_arch),
-      .map_read_preg_i     (map_read_preg),
-      .map_read_hint_i     (map_read_hint),
-      .map_read_shared_i   (map_read_shared),
-      .map_write_valid_o   (map_write_valid),
-      .map_write_fp_o      (map_write_fp),
-      .map_write_arch_o    (map_write_arch),
-      .map_write_preg_o    (map_write_preg),
-      .map_write_shared_o  (map_write_shared),
-      .hint_set_valid_o    (hint_set_valid),
-      .hint_set_fp_o       (hint_set_fp),
-      .hint_set_arch_o     (hint_set_arch),
-      .share_valid_o       (share_valid),
-      .share_fp_o          (share_fp),
-      .share_preg_o        (share_preg),
-      .share_new_o         (share_new),
-      .share_bypass_o      (share_bypass),
-      .share_tag_o         (share_tag),
-      .share_decline_i     (share_decline),
-      .share_saturated_i   (share_saturated),
-      .share_limit_i       (share_limit),
-      .share_apply_o       (share_apply),
-      .share_free_entries_i(share_free_entries),
-      .trim_i              (trim),
-      .int_window_i        (int_window),
-      .int_window_count_i  (int_window_count),
-      .pop_o               (pop),
-      .int_pops_o          (int_pops),
-      .int_pop_extra_o     (int_pop_extra),
-      .int_snap_pops_o     (int_snap_pops),
-      .fp_window_i         (fp_window),
-      .fp_window_count_i   (fp_window_count),
-      .fp_pops_o           (fp_pops),
-      .fp_pop_extra_o      (fp_pop_extra),
-      .fp_snap_pops_o      (fp_snap_pops),
-      .snap_free_i         (snap_free),
-      .snap_capture_o      (snap_capture),
-      .snap_capture_id_o   (snap_capture_id),
-      .snap_capture_slot_o (snap_capture_slot),
-      .log_alloc_o         (log_alloc),
-      .log_alloc_len_o     (log_alloc_len),
-      .log_alloc_entry_o   (log_alloc_entry),
-      .log_alloc_pred_o    (log_alloc_pred),
-      .tail_row_i          (tail_row),
-      .row_avail_i         (row_avail),
-      .commit_row_i        (commit_row),
-      .commit_slot_i       (commit_slot),
-      .row_len_i           (row_len),
-      .rows_used_next_i    (rows_used_next),
-      .commit_slot_next_i  (commit_slot_next),
-      .row_len_next_i      (row_len_next),
-      .kill_i              (rec_kill),
-      .rec_busy_i          (rec_busy),
-      .rec_busy_next_i     (rec_busy_next),
-      .walk_cycle_i        (rec_walk_cycle),
-      .mismatch_i          (mismatch),
-      .train_dropped_i     (train_dropped),
-      .event_o             (event_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .decode_valid_i     (decode_valid_i),
+      .decode_ready_o     (decode_ready_o),
+      .decode_req_i       (decode_req_i),
+      .dispatch_valid_o   (dispatch_valid_o),
+      .dispatch_ready_i   (dispatch_ready_i),
+      .dispatch_rsp_o     (dispatch_rsp_o),
+      .lookup_o           (lookup),
+      .lookup_first_o     (lookup_first),
+      .lookup_load_o      (lookup_load),
+      .lookup_pc_o        (lookup_pc),
+      .lookup_history_o   (lookup_history),
+      .r1_row_o           (r1_row),
+      .pred_valid_i       (pred_valid),
+      .pred_confident_i   (pred_confident),
+      .pred_info_i        (pred_info),
+      .pred_row_i         (pred_row),
+      .prod_row_o         (prod_row),
+      .prod_entry_i       (prod_entry),
+      .r1_group_o         (r1_group),
+      .r1_dec_i           (r1_dec),
+      .map_read_fp_o      (map_read_fp),
+      .map_read_arch_o    (map_read_arch),
+      .map_read_preg_i    (map_read_preg),
+      .map_write_valid_o  (map_write_valid),
+      .map_write_fp_o     (map_write_fp),
+      .map_write_arch_o   (map_write_arch),
+      .map_write_preg_o   (map_write_preg),
+      .share_valid_o      (share_valid),
+      .share_fp_o         (share_fp),
+      .share_preg_o       (share_preg),
+      .share_new_o        (share_new),
+      .share_tag_o        (share_tag),
+      .share_count_o      (share_count),
+      .share_capture_o    (share_capture),
+      .share_bypass_o     (share_bypass),
+      .share_accept_i     (share_accept),
+      .share_full_i       (share_full),
+      .share_apply_o      (share_apply),
+      .trim_i             (trim),
+      .int_window_i       (int_window),
+      .int_window_count_i (int_window_count),
+      .pop_o              (pop),
+      .int_pops_o         (int_pops),
+      .int_pop_extra_o    (int_pop_extra),
+      .int_snap_pops_o    (int_snap_pops),
+      .fp_window_i        (fp_window),
+      .fp_window_count_i  (fp_window_count),
+      .fp_pops_o          (fp_pops),
+      .fp_pop_extra_o     (fp_pop_extra),
+      .fp_snap_pops_o     (fp_snap_pops),
+      .snap_free_i        (snap_free),
+      .snap_capture_o     (snap_capture),
+      .snap_capture_id_o  (snap_capture_id),
+      .snap_capture_slot_o(snap_capture_slot),
+      .log_alloc_o        (log_alloc),
+      .log_alloc_len_o    (log_alloc_len),
+      .log_alloc_entry_o  (log_alloc_entry),
+      .log_alloc_pred_o   (log_alloc_pred),
+      .tail_row_i         (tail_row),
+      .row_avail_i        (row_avail),
+      .commit_row_i       (commit_row),
+      .commit_slot_i      (commit_slot),
+      .row_len_i          (row_len),
+      .rows_used_next_i   (rows_used_next),
+      .commit_slot_next_i (commit_slot_next),
+      .row_len_next_i     (row_len_next),
+      .kill_i             (rec_kill),
+      .rec_busy_i         (rec_busy),
+      .rec_busy_next_i    (rec_busy_next),
+      .walk_cycle_i       (rec_walk_cycle),
+      .mismatch_i         (mismatch),
+      .train_dropped_i    (train_dropped),
+      .event_o            (event_o)
   );
 
   // MAPPINGS
   rmr_map_table #(
       .Cfg(Cfg)
   ) u_map_table (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .read_fp_i       (map_read_fp),
-      .read_arch_i     (map_read_arch),
-      .read_preg_o     (map_read_preg),
-      .read_hint_o     (map_read_hint),
-      .read_shared_o   (map_read_shared),
-      .hint_set_valid_i(hint_set_valid),
-      .hint_set_fp_i   (hint_set_fp),
-      .hint_set_arch_i (hint_set_arch),
-      .hint_clear_i    (hint_clear),
-      .write_valid_i   (map_write_valid),
-      .write_fp_i      (map_write_fp),
-      .write_arch_i    (map_write_arch),
-      .write_preg_i    (map_write_preg),
-      .write_shared_i  (map_write_shared),
-      .snap_capture_i  (snap_capture),
-      .snap_id_i       (snap_capture_id),
-      .snap_slot_i     (snap_capture_slot),
-      .restore_i       (rec_restore),
-      .restore_id_i    (rec_restore_id),
-      .undo_valid_i    (undo_valid),
-      .undo_fp_i       (undo_fp),
-      .undo_arch_i     (undo_arch),
-      .undo_preg_i     (undo_preg),
-      .copy_i          (rec_copy),
-      .commit_int_i    (commit_int_map),
-      .commit_fp_i     (commit_fp_map)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .read_fp_i     (map_read_fp),
+      .read_arch_i   (map_read_arch),
+      .read_preg_o   (map_read_preg),
+      .write_valid_i (map_write_valid),
+      .write_fp_i    (map_write_fp),
+      .write_arch_i  (map_write_arch),
+      .write_preg_i  (map_write_preg),
+      .snap_capture_i(snap_capture),
+      .snap_id_i     (snap_capture_id),
+      .snap_slot_i   (snap_capture_slot),
+      .restore_i     (rec_restore),
+      .restore_id_i  (rec_restore_id),
+      .undo_valid_i  (undo_valid),
+      .undo_fp_i     (undo_fp),
+      .undo_arch_i   (undo_arch),
+      .undo_preg_i   (undo_preg),
+      .copy_i        (rec_copy),
+      .commit_int_i  (commit_int_map),
+      .commit_fp_i   (commit_fp_map)
   );
 
   // FREE LISTS
@@ -556,6 +538,7 @@ module rmr_rat
       .walk_row_i        (walk_row),
       .walk_row_next_i   (walk_row_next),
       .walk_entry_o      (walk_entry),
+      .walk_entry_next_o (walk_entry_next),
       .row_len_o         (row_len),
       .row_len_next_o    (row_len_next),
       .row_share_o       (row_share),
@@ -615,49 +598,51 @@ module rmr_rat
       .flush_req_t  (flush_req_t),
       .log_entry_t  (log_entry_t)
   ) u_recovery (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .resolve_valid_i(resolve_valid_i),
-      .resolve_ready_o(resolve_ready_o),
-      .resolve_req_i  (resolve_req_i),
-      .flush_valid_i  (flush_valid_i),
-      .flush_ready_o  (flush_ready_o),
-      .flush_req_i    (flush_req_i),
-      .tail_row_i     (tail_row),
-      .rows_used_i    (rows_used),
-      .commit_row_i   (commit_row),
-      .commit_slot_i  (commit_slot),
-      .commit_busy_i  (commit_busy),
-      .snap_free_o    (snap_free),
-      .snap_capture_i (snap_capture),
-      .snap_id_i      (snap_capture_id),
-      .snap_row_i     (tail_row),
-      .snap_slot_i    (snap_capture_slot),
-      .walk_row_o     (walk_row),
-      .walk_row_next_o(walk_row_next),
-      .walk_entry_i   (walk_entry),
-      .row_len_i      (row_len),
-      .row_share_i    (row_share),
-      .kill_o         (rec_kill),
-      .busy_o         (rec_busy),
-      .busy_next_o    (rec_busy_next),
-      .restore_o      (rec_restore),
-      .restore_id_o   (rec_restore_id),
-      .undo_valid_o   (undo_valid),
-      .undo_fp_o      (undo_fp),
-      .undo_arch_o    (undo_arch),
-      .undo_preg_o    (undo_preg),
-      .int_return_o   (int_return),
-      .fp_return_o    (fp_return),
-      .unshare_valid_o(unshare_valid),
-      .unshare_fp_o   (unshare_fp),
-      .unshare_preg_o (unshare_preg),
-      .copy_o         (rec_copy),
-      .cut_o          (cut),
-      .cut_row_o      (cut_row),
-      .cut_len_o      (cut_len),
-      .walk_cycle_o   (rec_walk_cycle),
-      .mismatch_o     (mismatch)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .resolve_valid_i  (resolve_valid_i),
+      .resolve_ready_o  (resolve_ready_o),
+      .resolve_req_i    (resolve_req_i),
+      .flush_valid_i    (flush_valid_i),
+      .flush_ready_o    (flush_ready_o),
+      .flush_req_i      (flush_req_i),
+      .tail_row_i       (tail_row),
+      .rows_used_i      (rows_used),
+      .commit_row_i     (commit_row),
+      .commit_slot_i    (commit_slot),
+      .commit_busy_i    (commit_busy),
+      .snap_free_o      (snap_free),
+      .snap_capture_i   (snap_capture),
+      .snap_id_i        (snap_capture_id),
+      .snap_row_i       (tail_row),
+      .snap_slot_i      (snap_capture_slot),
+      .walk_row_o       (walk_row),
+      .walk_row_next_o  (walk_row_next),
+      .walk_entry_i     (walk_entry),
+      .walk_entry_next_i(walk_entry_next),
+      .row_len_i        (row_len),
+      .row_share_i      (row_share),
+      .kill_o           (rec_kill),
+      .busy_o           (rec_busy),
+      .busy_next_o      (rec_busy_next),
+      .restore_o        (rec_restore),
+      .restore_id_o     (rec_restore_id),
+      .undo_valid_o     (undo_valid),
+      .undo_fp_o        (undo_fp),
+      .undo_arch_o      (undo_arch),
+      .undo_preg_o      (undo_preg),
+      .int_return_o     (int_return),
+      .fp_return_o      (fp_return),
+      .unshare_valid_o  (unshare_valid),
+      .unshare_fp_o     (unshare_fp),
+      .unshare_preg_o   (unshare_preg),
+      .unshare_count_o  (unshare_count),
+      .copy_o           (rec_copy),
+      .cut_o            (cut),
+      .cut_row_o        (cut_row),
+      .cut_len_o        (cut_len),
+      .walk_cycle_o     (rec_walk_cycle),
+      .mismatch_o       (mismatch)
   );
 
   // BYPASS PREDICTION
@@ -703,60 +688,56 @@ module rmr_rat
     rmr_share_buffer #(
         .Cfg(Cfg)
     ) u_share_buffer (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .share_valid_i    (share_valid),
-        .share_fp_i       (share_fp),
-        .share_preg_i     (share_preg),
-        .share_new_i      (share_new),
-        .share_tag_i      (share_tag),
-        .share_bypass_i   (share_bypass),
-        .share_decline_o  (share_decline),
-        .share_saturated_o(share_saturated),
-        .share_limit_o    (share_limit),
-        .share_apply_i    (share_apply),
-        .unshare_valid_i  (unshare_valid),
-        .unshare_fp_i     (unshare_fp),
-        .unshare_preg_i   (unshare_preg),
-        .commit_valid_i   (share_commit_valid),
-        .commit_fp_i      (share_commit_fp),
-        .commit_preg_i    (share_commit_preg),
-        .commit_release_o (share_commit_release),
-        .retire_valid_i   (share_retire_valid),
-        .retire_fp_i      (share_retire_fp),
-        .retire_preg_i    (share_retire_preg),
-        .zombie_valid_o   (zombie_valid),
-        .zombie_fp_o      (zombie_fp),
-        .zombie_preg_o    (zombie_preg),
-        .zombie_taken_i   (zombie_taken),
-        .snap_capture_i   (snap_capture),
-        .snap_id_i        (snap_capture_id),
-        .snap_slot_i      (snap_capture_slot),
-        .restore_i        (rec_restore),
-        .restore_id_i     (rec_restore_id),
-        .recovering_i     (rec_busy),
-        .hint_clear_o     (hint_clear),
-        .free_entries_o   (share_free_entries),
-        .used_o           (share_used),
-        .trim_o           (trim)
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .share_valid_i   (share_valid),
+        .share_fp_i      (share_fp),
+        .share_preg_i    (share_preg),
+        .share_new_i     (share_new),
+        .share_tag_i     (share_tag),
+        .share_count_i   (share_count),
+        .share_capture_i (share_capture),
+        .share_bypass_i  (share_bypass),
+        .share_accept_o  (share_accept),
+        .share_full_o    (share_full),
+        .share_apply_i   (share_apply),
+        .unshare_valid_i (unshare_valid),
+        .unshare_fp_i    (unshare_fp),
+        .unshare_preg_i  (unshare_preg),
+        .unshare_count_i (unshare_count),
+        .commit_valid_i  (share_commit_valid),
+        .commit_fp_i     (share_commit_fp),
+        .commit_preg_i   (share_commit_preg),
+        .commit_release_o(share_commit_release),
+        .retire_valid_i  (share_retire_valid),
+        .retire_fp_i     (share_retire_fp),
+        .retire_preg_i   (share_retire_preg),
+        .zombie_valid_o  (zombie_valid),
+        .zombie_fp_o     (zombie_fp),
+        .zombie_preg_o   (zombie_preg),
+        .zombie_taken_i  (zombie_taken),
+        .snap_capture_i  (snap_capture),
+        .snap_id_i       (snap_capture_id),
+        .restore_i       (rec_restore),
+        .restore_id_i    (rec_restore_id),
+        .recovering_i    (rec_busy),
+        .used_o          (share_used),
+        .trim_o          (trim)
     );
   end else begin : gen_no_share
     logic share_unused;  // requests that no buffer takes
 
-    assign share_unused = ^{share_valid, share_fp, share_preg, share_new, share_tag, share_bypass,
-                            share_apply,
-                            unshare_valid, unshare_fp, unshare_preg, share_commit_valid,
+    assign share_unused = ^{share_valid, share_fp, share_preg, share_new, share_tag, share_count,
+                            share_capture, share_bypass, share_apply, unshare_valid, unshare_fp,
+                            unshare_preg, unshare_count, share_commit_valid,
                             share_commit_fp, share_commit_preg, share_retire_valid,
                             share_retire_fp, share_retire_preg, zombie_taken};
-    assign share_decline = '0;
-    assign share_saturated = '0;
-    assign share_limit = '0;
+    assign share_accept = '0;
+    assign share_full = '0;
     assign share_commit_release = '1;
     assign zombie_valid = 1'b0;
     assign zombie_fp = 1'b0;
     assign zombie_preg = '0;
-    assign hint_clear = 1'b0;
-    assign share_free_entries = '0;
     assign share_used = '0;
     assign trim = 1'b0;
   end

@@ -13,7 +13,8 @@ module rmr_recovery
     localparam int unsigned SlotBits      = rmr_slot_bits(Cfg),
     localparam int unsigned CountBits     = rmr_count_bits(Cfg),
     localparam int unsigned SnapBits      = rmr_snap_bits(Cfg),
-    localparam int unsigned RowCountBits  = rmr_row_count_bits(Cfg)
+    localparam int unsigned RowCountBits  = rmr_row_count_bits(Cfg),
+    localparam int unsigned K             = rmr_share_ports(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -41,28 +42,30 @@ module rmr_recovery
     output logic [RowBits-1:0] walk_row_o,
     output logic [RowBits-1:0] walk_row_next_o,  // read a cycle ahead by the log
     input log_entry_t [W-1:0] walk_entry_i,
+    input log_entry_t [W-1:0] walk_entry_next_i,  // the row the log reads for the next cycle
     input logic [Cfg.RobRows-1:0][CountBits-1:0] row_len_i,
     input logic [Cfg.RobRows-1:0] row_share_i,
 
-    output logic                               kill_o,
-    output logic                               busy_o,
-    output logic                               busy_next_o,
-    output logic                               restore_o,
-    output logic [ SnapBits-1:0]               restore_id_o,
-    output logic [        W-1:0]               undo_valid_o,
-    output logic [        W-1:0]               undo_fp_o,
-    output logic [        W-1:0][ArchBits-1:0] undo_arch_o,
-    output logic [        W-1:0][PregBits-1:0] undo_preg_o,
-    output logic [CountBits-1:0]               int_return_o,
-    output logic [CountBits-1:0]               fp_return_o,
-    output logic [        W-1:0]               unshare_valid_o,
-    output logic [        W-1:0]               unshare_fp_o,
-    output logic [        W-1:0][PregBits-1:0] unshare_preg_o,
-    output logic                               copy_o,
-    output logic                               cut_o,
-    output logic [  RowBits-1:0]               cut_row_o,
-    output logic [CountBits-1:0]               cut_len_o,
-    output logic                               walk_cycle_o
+    output logic                                kill_o,
+    output logic                                busy_o,
+    output logic                                busy_next_o,
+    output logic                                restore_o,
+    output logic [ SnapBits-1:0]                restore_id_o,
+    output logic [        W-1:0]                undo_valid_o,
+    output logic [        W-1:0]                undo_fp_o,
+    output logic [        W-1:0][ ArchBits-1:0] undo_arch_o,
+    output logic [        W-1:0][ PregBits-1:0] undo_preg_o,
+    output logic [CountBits-1:0]                int_return_o,
+    output logic [CountBits-1:0]                fp_return_o,
+    output logic [        K-1:0]                unshare_valid_o,
+    output logic [        K-1:0]                unshare_fp_o,
+    output logic [        K-1:0][ PregBits-1:0] unshare_preg_o,
+    output logic [        K-1:0][CountBits-1:0] unshare_count_o,
+    output logic                                copy_o,
+    output logic                                cut_o,
+    output logic [  RowBits-1:0]                cut_row_o,
+    output logic [CountBits-1:0]                cut_len_o,
+    output logic                                walk_cycle_o
 );
 
   localparam int unsigned Snaps = Cfg.Snapshots;
@@ -430,20 +433,111 @@ module rmr_recovery
     assign share_walk  = share_walk_q;
     assign unshare_len = (share_walk_q & walk_at_point) ? point_len_q : walk_len;
 
+    // Grouping of the row
+    // The shares of the row that the log reads for the next cycle are
+    // compared pairwise by register, and only the compare bits are
+    // registered beside the row. The walk cycle numbers the registers in slot
+    // order of their first share and counts the slots it undoes.
+    logic [W-1:0][        W-1:0] same_q;  // [i][m], for an older share m of one register
+    logic [W-1:0][        W-1:0] same_d;
+    logic [W-1:0]                shared;
+    logic [W-1:0]                first;
+    logic [W-1:0][CountBits-1:0] first_number;
+    logic [W-1:0][CountBits-1:0] number;
+    logic [W-1:0][        K-1:0] slot_port;
+    logic                        row_over;  // more than K registers
+
     always_comb begin
-      unshare_valid_o = '0;
-      unshare_fp_o    = '0;
-      unshare_preg_o  = '0;
+      same_d = '0;
       for (int i = 0; i < W; i++) begin
-        if ((walk_cycle_o || share_walk_q) && CountBits'(i) >= walk_low
-            && CountBits'(i) < unshare_len && walk_entry_i[i].rd_valid
-            && walk_entry_i[i].share) begin
-          unshare_valid_o[i] = 1'b1;
-          unshare_fp_o[i]    = walk_entry_i[i].rd_fp;
-          unshare_preg_o[i]  = walk_entry_i[i].new_preg;
+        for (int m = 0; m < i; m++) begin
+          same_d[i][m] = walk_entry_next_i[i].rd_valid & walk_entry_next_i[i].share
+                       & walk_entry_next_i[m].rd_valid & walk_entry_next_i[m].share
+                       & (walk_entry_next_i[i].rd_fp == walk_entry_next_i[m].rd_fp)
+                       & (walk_entry_next_i[i].new_preg == walk_entry_next_i[m].new_preg);
         end
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      same_q <= same_d;
+    end
+
+    always_comb begin
+      // Slots past the row's length are left out, whatever they still hold.
+      for (int i = 0; i < W; i++) begin
+        shared[i] = walk_entry_i[i].rd_valid & walk_entry_i[i].share & (CountBits'(i) < unshare_len);
+      end
+      for (int i = 0; i < W; i++) begin
+        first[i] = shared[i];
+        for (int m = 0; m < i; m++) begin
+          first[i] &= ~(same_q[i][m] & shared[m]);
+        end
+      end
+      for (int i = 0; i < W; i++) begin
+        first_number[i] = '0;
+        for (int m = 0; m < i; m++) begin
+          first_number[i] += CountBits'(first[m]);
+        end
+      end
+      row_over = 1'b0;
+      for (int i = 0; i < W; i++) begin
+        number[i] = first_number[i];
+        for (int m = 0; m < i; m++) begin
+          if (same_q[i][m] & first[m]) number[i] = first_number[m];
+        end
+        row_over |= shared[i] & (32'(number[i]) >= K);
+        for (int p = 0; p < K; p++) begin
+          slot_port[i][p] = shared[i] & (number[i] == CountBits'(p));
+        end
+      end
+    end
+
+    // Walk cycle
+    always_comb begin
+      for (int p = 0; p < K; p++) begin
+        unshare_count_o[p] = '0;
+        unshare_fp_o[p]    = 1'b0;
+        unshare_preg_o[p]  = '0;
+        for (int i = 0; i < W; i++) begin
+          if (CountBits'(i) >= walk_low && CountBits'(i) < unshare_len) begin
+            unshare_count_o[p] += CountBits'(slot_port[i][p]);
+          end
+          if (first[i] && slot_port[i][p]) begin
+            unshare_fp_o[p]   = walk_entry_i[i].rd_fp;
+            unshare_preg_o[p] = walk_entry_i[i].new_preg;
+          end
+        end
+        unshare_valid_o[p] = (walk_cycle_o || share_walk_q) && unshare_count_o[p] != '0;
+      end
+    end
+
+`ifndef SYNTHESIS
+    // The compare bits registered beside the row match the row the walk reads.
+    logic [W-1:0][W-1:0] same_now;
+
+    always_comb begin
+      same_now = '0;
+      for (int i = 0; i < W; i++) begin
+        for (int m = 0; m < i; m++) begin
+          same_now[i][m] = walk_entry_i[i].rd_valid & walk_entry_i[i].share
+                         & walk_entry_i[m].rd_valid & walk_entry_i[m].share
+                         & (walk_entry_i[i].rd_fp == walk_entry_i[m].rd_fp)
+                         & (walk_entry_i[i].new_preg == walk_entry_i[m].new_preg);
+        end
+      end
+    end
+
+    a_walk_row_within_ports :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_cycle_o || share_walk_q |-> !row_over)
+    else $error("walked row holds shares of more than %0d registers", K);
+
+    a_walk_row_grouped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_cycle_o || share_walk_q |-> same_q == same_now)
+    else $error("compare bits of the walked row do not match the row");
+`endif
   end else begin : g_no_share
     logic unused_share;
 
@@ -453,7 +547,8 @@ module rmr_recovery
     assign unshare_valid_o = '0;
     assign unshare_fp_o    = '0;
     assign unshare_preg_o  = '0;
-    assign unused_share    = ^{row_share_i, walk_entry_i};
+    assign unshare_count_o = '0;
+    assign unused_share    = ^{row_share_i, walk_entry_i, walk_entry_next_i};
   end
 
   // SNAPSHOT OWNERSHIP

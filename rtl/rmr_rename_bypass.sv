@@ -39,7 +39,6 @@ module rmr_rename_bypass
     input logic [W-1:0][SlotBits-1:0] value_slot_i,
     input logic [W-1:0][PregBits-1:0] value_map_preg_i,
     input logic [W-1:0]               value_zero_i,
-    input logic [W-1:0]               value_shared_i,
     input logic                       fits_i,
 
     input logic         r2_valid_i,
@@ -262,39 +261,32 @@ module rmr_rename_bypass
 
   // R1 RESULT
   // A p0 value from the last group is known only from R2's own result, so it
-  // is registered for R2 and kept out of the pre-decline. A value read from
-  // a mapping with the shared hint needs no entry.
+  // is registered for R2. A bypass of p0 needs no port.
   logic found;
   logic zero;
-  logic hinted;
   logic take;
 
   always_comb begin
-    hinted = 1'b0;
-    for (int k = 0; k < W; k++) begin
-      hinted |= same_group & value_shared_i[k] & (slot == SlotBits'(k));
-    end
-    found                 = same_group ? same_ok : last_group ? last_ok : log_ok;
-    zero                  = same_group ? same_zero : ~last_group & log_zero;
-    // The fit test comes last from the count of the moves
-    take                  = (predicted & found & (zero | hinted)) | (predicted & found & fits_i);
+    found               = same_group ? same_ok : last_group ? last_ok : log_ok;
+    zero                = same_group ? same_zero : ~last_group & log_zero;
+    // The port test comes last from the roots of the moves below the load
+    take                = (predicted & found & zero) | (predicted & found & fits_i);
 
-    byp_o                 = '0;
-    byp_o.elim            = take;
-    byp_o.share           = take & ~zero & ~(last_group & last_zero);
-    byp_o.slot            = load_slot_q;
-    byp_o.zero            = zero | (last_group & last_zero);
-    byp_o.outside         = ~same_group;
-    byp_o.last_value      = last_group;
-    byp_o.distance        = distance;
-    byp_o.prod_row        = pred_row_i;
-    byp_o.prod_slot       = slot;
-    byp_o.predicted       = predicted;
-    byp_o.need            = byp_o.share & ~hinted;
-    byp_o.predecline_full = predicted & found & ~zero & ~hinted & ~fits_i;
-    byp_o.pred            = pred_valid_i ? pred_info_i : '0;
-    byp_o.pred.lookup     = Cfg.MemByp & pred_valid_i;
-    byp_o.pred.mismatch   = Cfg.MemByp & r1_no_bypass_q;
+    byp_o               = '0;
+    byp_o.elim          = take;
+    byp_o.share         = take & ~zero & ~(last_group & last_zero);
+    byp_o.slot          = load_slot_q;
+    byp_o.zero          = zero | (last_group & last_zero);
+    byp_o.outside       = ~same_group;
+    byp_o.last_value    = last_group;
+    byp_o.distance      = distance;
+    byp_o.prod_row      = pred_row_i;
+    byp_o.prod_slot     = slot;
+    byp_o.predicted     = predicted;
+    byp_o.ports         = predicted & found & ~zero & ~fits_i;
+    byp_o.pred          = pred_valid_i ? pred_info_i : '0;
+    byp_o.pred.lookup   = Cfg.MemByp & pred_valid_i;
+    byp_o.pred.mismatch = Cfg.MemByp & r1_no_bypass_q;
 
     if (same_group) begin
       for (int k = 0; k < W; k++) begin

@@ -39,6 +39,7 @@ module rmr_rename_log
     input  logic       [    RowBits-1:0]                walk_row_i,
     input  logic       [    RowBits-1:0]                walk_row_next_i,
     output log_entry_t [          W-1:0]                walk_entry_o,
+    output log_entry_t [          W-1:0]                walk_entry_next_o,
     output logic       [Cfg.RobRows-1:0][CountBits-1:0] row_len_o,
     output logic       [Cfg.RobRows-1:0][CountBits-1:0] row_len_next_o,
     output logic       [Cfg.RobRows-1:0]                row_share_o,
@@ -383,7 +384,8 @@ module rmr_rename_log
     walk_row_read_q <= walk_row_next_i;
   end
 
-  assign walk_entry_o = walk_entry_q;
+  assign walk_entry_o      = walk_entry_q;
+  assign walk_entry_next_o = walk_entry_d;
 
   // ASSERTIONS
   a_walk_row_read_ahead :

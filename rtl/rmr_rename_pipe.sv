@@ -17,7 +17,7 @@ module rmr_rename_pipe
     localparam int unsigned SlotBits       = rmr_slot_bits(Cfg),
     localparam int unsigned CountBits      = rmr_count_bits(Cfg),
     localparam int unsigned SnapBits       = rmr_snap_bits(Cfg),
-    localparam int unsigned ShareCountBits = rmr_share_count_bits(Cfg),
+    localparam int unsigned K              = rmr_share_ports(Cfg),
     localparam int unsigned DistBits       = rmr_dist_bits(Cfg),
     localparam int unsigned RowCountBits   = rmr_row_count_bits(Cfg)
 ) (
@@ -51,29 +51,23 @@ module rmr_rename_pipe
     output logic [Ports-1:0]               map_read_fp_o,
     output logic [Ports-1:0][ArchBits-1:0] map_read_arch_o,
     input  logic [Ports-1:0][PregBits-1:0] map_read_preg_i,
-    input  logic [Ports-1:0]               map_read_hint_i,
-    input  logic [Ports-1:0]               map_read_shared_i,
     output logic [    W-1:0]               map_write_valid_o,
     output logic [    W-1:0]               map_write_fp_o,
     output logic [    W-1:0][ArchBits-1:0] map_write_arch_o,
     output logic [    W-1:0][PregBits-1:0] map_write_preg_o,
-    output logic [    W-1:0]               map_write_shared_o,
-    output logic [    W-1:0]               hint_set_valid_o,
-    output logic [    W-1:0]               hint_set_fp_o,
-    output logic [    W-1:0][ArchBits-1:0] hint_set_arch_o,
 
-    output logic [             W-1:0]               share_valid_o,
-    output logic [             W-1:0]               share_fp_o,
-    output logic [             W-1:0][PregBits-1:0] share_preg_o,
-    output logic [             W-1:0]               share_new_o,
-    output logic [             W-1:0]               share_bypass_o,
-    output logic [             W-1:0][PregBits-1:0] share_tag_o,
-    input  logic [             W-1:0]               share_decline_i,
-    input  logic [             W-1:0]               share_saturated_i,
-    input  logic [             W-1:0]               share_limit_i,
-    output logic                                    share_apply_o,
-    input  logic [ShareCountBits-1:0]               share_free_entries_i,
-    input  logic                                    trim_i,
+    output logic [K-1:0] share_valid_o,
+    output logic [K-1:0] share_fp_o,
+    output logic [K-1:0][PregBits-1:0] share_preg_o,
+    output logic [K-1:0] share_new_o,
+    output logic [K-1:0][PregBits-1:0] share_tag_o,
+    output logic [K-1:0][CountBits-1:0] share_count_o,
+    output logic [K-1:0][W-1:0] share_capture_o,  // [p][r - 1]: rank r is kept by a snapshot
+    output logic [K-1:0][W-1:0] share_bypass_o,  // [p][r - 1]: rank r is the bypass
+    input logic [K-1:0][W-1:0] share_accept_i,  // [p][r - 1]: rank r is accepted
+    input logic [K-1:0] share_full_i,  // new register without a free entry
+    output logic share_apply_o,
+    input logic trim_i,
 
     input  logic [        W-1:0][PregBits-1:0] int_window_i,
     input  logic [CountBits-1:0]               int_window_count_i,
@@ -153,47 +147,61 @@ module rmr_rename_pipe
     logic [CountBits-1:0] fp_pops;
     logic [CountBits-1:0] int_takes;  // the pops if every share were declined
     logic [CountBits-1:0] fp_takes;
-    logic [CountBits-1:0] needs;      // buffer entries the moves need
     logic                 snap_want;
     logic [SlotBits-1:0]  snap_slot;
   } stage_group_t;
 
   // Move state, registered only in builds with move elimination
   typedef struct packed {
-    logic                       elim;                  // destination takes the root register
-    logic                       share;                 // offered to the buffer
-    logic                       source;                // 0 for rs1, 1 for rs2
-    logic                       root_map;              // root read from the map
-    logic [ArchBits-1:0]        root_arch;
-    logic                       predecline_saturated;
-    logic                       predecline_full;
-    logic [Operands-1:0][W-1:0] chain;                 // kept moves the operand passed through
-    logic                       on_load;               // root is the load of the group's bypass
-    logic [W-1:0]               root_pick;             // root allocated by this slot of the group
-    logic [W-1:0]               last_pick;             // root from this slot of the last group
+    logic                       elim;       // destination takes the root register
+    logic                       share;      // offered to the buffer
+    logic                       source;     // 0 for rs1, 1 for rs2
+    logic                       ports;      // its root has no port
+    logic [Operands-1:0][W-1:0] chain;      // kept moves the operand passed through
+    logic                       on_load;    // root is the load of the group's bypass
+    logic [W-1:0]               root_pick;  // root allocated by this slot of the group
+    logic [W-1:0]               last_pick;  // root from this slot of the last group
   } move_slot_t;
 
   typedef struct packed {move_slot_t [W-1:0] slot;} stage_move_t;
 
+  // Share ports, registered only in builds with sharing
+  typedef struct packed {
+    logic [K-1:0] port;  // one-hot, none for a slot without a share
+    logic [W-1:0] rank;  // one-hot, bit r - 1 for rank r among the shares of its root
+  } share_slot_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [W-1:0]         first;    // slot of the root's first share
+    logic [CountBits-1:0] count;
+    logic [CountBits-1:0] capture;  // shares at or before the snapshot's branch
+    logic                 bypass;   // the first share is the bypassed load
+  } share_port_t;
+
+  typedef struct packed {
+    share_slot_t [W-1:0] slot;
+    share_port_t [K-1:0] port;
+  } stage_share_t;
+
   // Bypass state, registered only in builds with memory bypass
   typedef struct packed {
-    logic                elim;             // the load takes the value register
-    logic                share;            // offered to the buffer
-    logic [SlotBits-1:0] slot;             // the load
-    logic                zero;             // value register p0
-    logic                outside;          // producer of an earlier group
-    logic                last_value;       // value from the last group's value registers
+    logic                elim;         // the load takes the value register
+    logic                share;        // offered to the buffer
+    logic [SlotBits-1:0] slot;         // the load
+    logic                zero;         // value register p0
+    logic                outside;      // producer of an earlier group
+    logic                last_value;   // value from the last group's value registers
     operand_sel_t        value;
     logic [DistBits-1:0] distance;
     logic [RowBits-1:0]  prod_row;
     logic [SlotBits-1:0] prod_slot;
     logic                predicted;
-    logic                need;             // needs a buffer entry
-    logic [W-1:0]        pick_last;        // value register selects, one-hot over all sources
+    logic                ports;        // dropped because its root has no port
+    logic [W-1:0]        pick_last;    // value register selects, one-hot over all sources
     logic [W-1:0]        pick_stored;
-    logic [W-1:0]        pick_slot;        // allocated by a slot of the group
+    logic [W-1:0]        pick_slot;    // allocated by a slot of the group
     logic                pick_map;
-    logic                predecline_full;
     pred_info_t          pred;
   } stage_byp_t;
 
@@ -261,8 +269,9 @@ module rmr_rename_pipe
 
   // R1
   logic [W-1:0][PregBits-1:0] last_preg_q;  // final registers of the group that left R2
-  logic [CountBits-1:0] share_needs;
   stage_move_t r1_move;
+  stage_share_t r1_share;
+  stage_share_t r2_share_q;
   stage_move_t r2_move_q;
   stage_byp_t r1_byp;
   stage_byp_t r2_byp_q;
@@ -275,7 +284,6 @@ module rmr_rename_pipe
   logic [W-1:0][SlotBits-1:0] value_slot;
   logic [W-1:0][PregBits-1:0] value_map_preg;
   logic [W-1:0] value_zero;
-  logic [W-1:0] value_shared;
   logic [W-1:0] r1_predicted;
   logic bypass_fits;
   logic r2_in_flight;
@@ -300,33 +308,30 @@ module rmr_rename_pipe
       .decode_req_t (decode_req_t),
       .dec_slot_t   (dec_slot_t),
       .stage_group_t(stage_group_t),
-      .stage_move_t (stage_move_t)
+      .stage_move_t (stage_move_t),
+      .stage_share_t(stage_share_t)
   ) u_r1 (
-      .group_i             (r1_q),
-      .dec_i               (r1_dec_i),
-      .map_read_fp_o       (map_read_fp_o),
-      .map_read_arch_o     (map_read_arch_o),
-      .map_read_preg_i     (map_read_preg_i),
-      .map_read_hint_i     (map_read_hint_i),
-      .map_read_shared_i   (map_read_shared_i),
-      .r2_valid_i          (r2_valid_q),
-      .r2_group_i          (r2_q),
-      .r2_move_i           (r2_move_q),
-      .share_needs_i       (share_needs),
-      .share_free_entries_i(share_free_entries_i),
-      .r2_zero_i           (r2_zero),
-      .value_link_o        (value_link),
-      .value_last_o        (value_last),
-      .value_slot_o        (value_slot),
-      .value_map_preg_o    (value_map_preg),
-      .value_zero_o        (value_zero),
-      .value_shared_o      (value_shared),
-      .bypass_fits_o       (bypass_fits),
-      .predicted_i         (r1_predicted),
-      .bypass_i            (r1_bypass),
-      .bypass_take_i       (r1_take),
-      .group_o             (r1_result),
-      .move_o              (r1_move)
+      .group_i         (r1_q),
+      .dec_i           (r1_dec_i),
+      .map_read_fp_o   (map_read_fp_o),
+      .map_read_arch_o (map_read_arch_o),
+      .map_read_preg_i (map_read_preg_i),
+      .r2_valid_i      (r2_valid_q),
+      .r2_group_i      (r2_q),
+      .r2_move_i       (r2_move_q),
+      .r2_zero_i       (r2_zero),
+      .value_link_o    (value_link),
+      .value_last_o    (value_last),
+      .value_slot_o    (value_slot),
+      .value_map_preg_o(value_map_preg),
+      .value_zero_o    (value_zero),
+      .bypass_fits_o   (bypass_fits),
+      .predicted_i     (r1_predicted),
+      .bypass_i        (r1_bypass),
+      .bypass_take_i   (r1_take),
+      .group_o         (r1_result),
+      .move_o          (r1_move),
+      .share_o         (r1_share)
   );
 
   if (Cfg.MemByp) begin : gen_bypass
@@ -356,7 +361,6 @@ module rmr_rename_pipe
         .value_slot_i      (value_slot),
         .value_map_preg_i  (value_map_preg),
         .value_zero_i      (value_zero),
-        .value_shared_i    (value_shared),
         .fits_i            (bypass_fits),
         .r2_valid_i        (r2_valid_q),
         .r2_group_i        (r2_q),
@@ -406,8 +410,7 @@ module rmr_rename_pipe
 
     logic unused_bypass;
     assign unused_bypass = ^{pred_valid_i, pred_confident_i, pred_info_i, prod_entry_i, value_link,
-                             value_last, value_slot, value_map_preg, value_zero, value_shared,
-                             bypass_fits, commit_row_i, commit_slot_i, row_len_i, mismatch_i,
+                             value_last, value_slot, value_map_preg, value_zero, bypass_fits, commit_row_i, commit_slot_i, row_len_i, mismatch_i,
                              store_data, value_final, rows_used_next_i,
                              commit_slot_next_i, row_len_next_i, r2_byp_next};
   end
@@ -415,10 +418,9 @@ module rmr_rename_pipe
   // R2 COMPLETION
   // The stall counts every share that may be declined, so a decline never
   // holds the group and the completion stays off the buffer.
-  logic         int_short;
-  logic         fp_short;
-  logic         dispatch_blocked;
-  logic [W-1:0] declined;  // renamed as ordinary µops in this cycle
+  logic int_short;
+  logic fp_short;
+  logic dispatch_blocked;
 
   // A recovery accepted in this cycle does not hold R2 back, because the
   // restore or walk undoes its row, pops and map writes.
@@ -521,24 +523,33 @@ module rmr_rename_pipe
     assign unused_byp = ^r1_byp_picked;
   end
 
-  // ENTRY NEEDS OF R2
-  assign share_needs = r2_valid_q ? r2_q.needs + CountBits'(r2_byp_q.need) : '0;
+  // SHARE PORTS OF R2
+  if (Sharing) begin : gen_share_state
+    always_ff @(posedge clk_i) begin
+      if (r1_advance) begin
+        r2_share_q <= r1_share;
+      end
+    end
+  end else begin : gen_no_share_state
+    assign r2_share_q = '0;
 
-  // EARLY SHARE REQUESTS
-  // The buffer groups and matches on the registers ranked in R1. A register
-  // from the list never matches an entry, and distinct slots take distinct
-  // ones, so the late re-rank cannot change a match.
+    logic unused_share;
+    assign unused_share = ^r1_share;
+  end
+
+  // SHARE OFFERS
+  // A bypass whose producer left flight is no offer, and neither is a move
+  // through it. Both are renamed as ordinary µops when the group completes.
   logic [W-1:0] through;  // eliminated moves whose root is the bypassed load
   logic [W-1:0] share_made;  // shares that the group offers
   logic flight_fail;
   logic [W-1:0] flight_declined;
   logic [W-1:0] allocated;  // takes a register without a decline
   logic [W-1:0] takes;  // ordinary µops in the final outcome
-  logic [W-1:0][PregBits-1:0] share_early;  // ranked in R1, for the buffer match
+  logic [W-1:0][PregBits-1:0] alloc_final;  // the register each slot takes after declines
+  logic [W-1:0] share_slot_new;  // the share names a register its group allocates
   logic [W-1:0][Operands-1:0][PregBits-1:0] operand_preg;
 
-  // A bypass whose producer left flight is no offer, and neither is a move
-  // through it. Both are renamed as ordinary µops when the group completes.
   assign flight_fail = Cfg.MemByp & r2_valid_q & r2_byp_q.elim & r2_byp_q.outside & ~r2_in_flight;
   assign flight_declined = {W{flight_fail}} & (byp_here | through);
 
@@ -549,45 +560,186 @@ module rmr_rename_pipe
   end
 
   always_comb begin
-    share_valid_o  = '0;
-    share_fp_o     = '0;
-    share_preg_o   = '0;
-    share_new_o    = '0;
-    share_bypass_o = '0;
-    share_made     = '0;
     for (int i = 0; i < W; i++) begin
       logic source_link;
       source_link = r2_move_q.slot[i].source ? r2_q.slot[i].operand[1].link
                                              : r2_q.slot[i].operand[0].link;
+      share_made[i] = 1'b0;
+      share_slot_new[i] = 1'b0;
       if (Cfg.MovElim) begin
-        share_made[i]   = r2_move_q.slot[i].share & ~(through[i] & byp_zero);
-        share_fp_o[i]   = r2_q.slot[i].rd_fp;
-        share_preg_o[i] = share_early[i];
-        share_new_o[i]  = through[i] ? r2_byp_q.value.link : source_link;
+        share_made[i] = r2_move_q.slot[i].share & ~(through[i] & byp_zero);
+        share_slot_new[i] = through[i] ? r2_byp_q.value.link : source_link;
       end
       if (Cfg.MemByp && byp_here[i]) begin
-        share_made[i]     = r2_byp_q.share & ~byp_zero;
-        share_fp_o[i]     = r2_q.slot[i].rd_fp;
-        share_preg_o[i]   = share_early[i];
-        share_new_o[i]    = r2_byp_q.value.link;
-        share_bypass_o[i] = 1'b1;
+        share_made[i] = r2_byp_q.share & ~byp_zero;
+        share_slot_new[i] = r2_byp_q.value.link;
       end
-      share_made[i] &= ~flight_declined[i];
-      share_valid_o[i] = r2_valid_q & share_made[i];
-      share_bypass_o[i] &= share_valid_o[i];
+      share_made[i] &= r2_valid_q & ~flight_declined[i];
+    end
+  end
+
+  // Each port takes its register from the root of its first share, in one
+  // AND-OR over the map value, the last group's registers, the early
+  // allocations of the group and the bypass value, with selects made from
+  // registered bits alone. The registers of the ports are compared pairwise,
+  // and a port that names the register of a lower port is not offered, so no
+  // two ports meet on one entry. The names are early ones, which a decline
+  // never changes for a register from the map, and which are distinct for
+  // new registers.
+  logic [K-1:0] port_live;  // some share of the port is offered
+  logic [K-1:0][K-1:0] port_meets;  // [p][q]: names the register of the lower live port q
+  logic [K-1:0][K-1:0] joins;  // [p][q]: port p joins port q, the lowest it meets
+  logic [K-1:0] joined;
+  logic [K-1:0][CountBits-1:0] offset;  // ranks of its target below the port's own
+  logic [K-1:0][W-1:0] own_capture;  // thermometer of the port's own capture count
+  logic [W-1:0] value_share;  // the bypassed load or a move through it
+  logic [W-1:0][PregBits-1:0] source_map;  // map value of a move's source
+  logic [K-1:0][W-1:0] pick_map;
+  logic [K-1:0][W-1:0] pick_last;
+  logic [K-1:0][W-1:0] pick_slot;
+  logic [K-1:0] pick_value;
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      value_share[i] = byp_here[i] | through[i];
+      source_map[i] = r2_move_q.slot[i].source ? r2_q.slot[i].operand[1].map_preg
+                                               : r2_q.slot[i].operand[0].map_preg;
+    end
+    for (int p = 0; p < K; p++) begin
+      pick_map[p]    = '0;
+      pick_last[p]   = '0;
+      pick_slot[p]   = '0;
+      pick_value[p]  = 1'b0;
+      port_live[p]   = (r2_share_q.port[p].first & share_made) != '0;
+      share_fp_o[p]  = 1'b0;
+      share_new_o[p] = 1'b0;
+      for (int i = 0; i < W; i++) begin
+        if (r2_share_q.port[p].first[i]) begin
+          pick_value[p] |= value_share[i];
+          pick_slot[p] |= value_share[i] ? r2_byp_q.pick_slot : r2_move_q.slot[i].root_pick;
+          pick_last[p] |= value_share[i] ? '0 : r2_move_q.slot[i].last_pick;
+          pick_map[p][i] = ~value_share[i] & (r2_move_q.slot[i].root_pick == '0)
+                         & (r2_move_q.slot[i].last_pick == '0);
+          share_fp_o[p] |= r2_q.slot[i].rd_fp;
+          share_new_o[p] |= share_slot_new[i];
+        end
+      end
+    end
+  end
+
+  // The final register comes after the declines, and only a new entry's tag
+  // takes it, straight from the slot that allocates the register.
+  always_comb begin
+    for (int p = 0; p < K; p++) begin
+      share_tag_o[p] = '0;
+      for (int k = 0; k < W; k++) begin
+        share_tag_o[p] |= alloc_final[k] & {PregBits{pick_slot[p][k]}};
+      end
+    end
+  end
+
+  // A register that the group allocates never matches an entry, so the
+  // match takes no name from the list window. Two such ports meet exactly
+  // when they pick the same slot, which compares registered bits.
+  always_comb begin
+    for (int p = 0; p < K; p++) begin
+      share_preg_o[p] = value_outside & {PregBits{pick_value[p] & ~share_new_o[p]}};
+      for (int i = 0; i < W; i++) begin
+        share_preg_o[p] |= (source_map[i] & {PregBits{pick_map[p][i]}})
+                         | (last_preg_q[i] & {PregBits{pick_last[p][i]}});
+      end
+    end
+  end
+
+  // Ports that meet on one register
+  // A port that names the register of a lower live port joins the lowest
+  // such port, and its shares rank after those of the ports below it that
+  // go to the same target. The buffer sees one port per register, whose
+  // snapshot and bypass ranks are masks over the joined order.
+  always_comb begin
+    for (int p = 0; p < K; p++) begin
+      for (int r = 0; r < W; r++) begin
+        own_capture[p][r] = 32'(r) < 32'(r2_share_q.port[p].capture);
+      end
+      port_meets[p] = '0;
+      joins[p]      = '0;
+      for (int q = 0; q < p; q++) begin
+        port_meets[p][q] = port_live[q] && share_fp_o[q] == share_fp_o[p]
+                        && share_new_o[q] == share_new_o[p]
+                        && (share_new_o[p] ? pick_slot[q] == pick_slot[p]
+                                           : share_preg_o[q] == share_preg_o[p]);
+        joins[p][q] = port_meets[p][q] && (port_meets[p] & ((1 << q) - 1)) == '0;
+      end
+      joined[p] = port_live[p] && port_meets[p] != '0;
+    end
+    for (int p = 0; p < K; p++) begin
+      offset[p] = '0;
+      for (int q = 0; q < p; q++) begin
+        if (joins[p][q]) begin
+          offset[p] = r2_share_q.port[q].count;
+          for (int m = q + 1; m < p; m++) begin
+            if (joins[m][q]) offset[p] = offset[p] + r2_share_q.port[m].count;
+          end
+        end
+      end
+    end
+    for (int t = 0; t < K; t++) begin
+      share_valid_o[t]   = port_live[t] & ~joined[t];
+      share_count_o[t]   = r2_share_q.port[t].count;
+      share_capture_o[t] = own_capture[t];
+      share_bypass_o[t]  = W'(r2_share_q.port[t].bypass);
+      for (int p = t + 1; p < K; p++) begin
+        if (joins[p][t]) begin
+          share_count_o[t] = share_count_o[t] + r2_share_q.port[p].count;
+          share_capture_o[t] |= own_capture[p] << offset[p];
+          share_bypass_o[t] |= W'(r2_share_q.port[p].bypass) << offset[p];
+        end
+      end
+      share_capture_o[t] &= {W{share_valid_o[t]}};
+      share_bypass_o[t] &= {W{share_valid_o[t]}};
     end
   end
 
   // DECLINES
+  // A slot is declined when its port does not accept its rank, which no
+  // port that was not offered does.
   logic [W-1:0] declined_buffer;
-  logic [W-1:0] declined_counted;
+  logic [W-1:0] declined_saturated;
+  logic [W-1:0] declined_full;
   logic [W-1:0] accepted;
+  logic [W-1:0] declined;  // renamed as ordinary µops in this cycle
 
-  assign declined_buffer  = Sharing ? share_decline_i & share_valid_o : '0;
-  assign declined         = declined_buffer | flight_declined;
-  assign accepted         = share_made & ~declined_buffer;
-  assign declined_counted = declined_buffer;
-  assign share_apply_o    = Sharing & r2_complete;
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      logic [W-1:0] rank;  // in the order of the target port
+      logic [K-1:0] target;
+      logic         kept;
+      logic         full;
+      rank   = '0;
+      target = '0;
+      for (int p = 0; p < K; p++) begin
+        if (r2_share_q.slot[i].port[p]) begin
+          rank   = r2_share_q.slot[i].rank << offset[p];
+          target = joined[p] ? joins[p] : K'(1 << p);
+        end
+      end
+      kept = 1'b0;
+      full = 1'b0;
+      for (int t = 0; t < K; t++) begin
+        if (target[t]) begin
+          kept |= (share_accept_i[t] & rank) != '0;
+          full |= share_full_i[t];
+        end
+      end
+      declined_buffer[i]    = Sharing & share_made[i] & ~kept;
+      declined_full[i]      = declined_buffer[i] & full;
+      declined_saturated[i] = declined_buffer[i] & ~full;
+    end
+  end
+
+  assign declined      = declined_buffer | flight_declined;
+  assign accepted      = share_made & ~declined_buffer;
+  assign share_apply_o = Sharing & r2_complete;
 
   // R2 ASSIGNMENT
   rmr_rename_r2 #(
@@ -604,16 +756,14 @@ module rmr_rename_pipe
       .fp_window_i    (fp_window_i),
       .last_preg_i    (last_preg_q),
       .byp_here_i     (byp_here),
-      .through_i      (through),
       .value_outside_i(value_outside),
       .allocated_o    (allocated),
-      .share_preg_o   (share_early),
       .declined_i     (declined),
       .takes_o        (takes),
       .value_final_o  (value_final),
       .operand_preg_o (operand_preg),
       .dest_preg_o    (dest_preg),
-      .share_tag_o    (share_tag_o)
+      .alloc_final_o  (alloc_final)
   );
 
   always_comb begin
@@ -631,25 +781,13 @@ module rmr_rename_pipe
   // P0 results that R1 cannot see in the move state
   assign r2_zero = {W{byp_zero & ~flight_fail}} & (byp_here | through);
 
-  // HINTS
-  // Set only by a group that completes, whose outcome is final
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      hint_set_valid_o[i] = r2_complete & declined_buffer[i] & share_limit_i[i]
-                          & r2_move_q.slot[i].root_map & r2_move_q.slot[i].elim;
-      hint_set_fp_o[i] = Cfg.MovElim & r2_q.slot[i].rd_fp;
-      hint_set_arch_o[i] = r2_move_q.slot[i].root_arch;
-    end
-  end
-
   // MAP WRITES AND POPS
   always_comb begin
     for (int i = 0; i < W; i++) begin
-      map_write_valid_o[i]  = r2_complete & r2_q.slot[i].rd_valid;
-      map_write_fp_o[i]     = r2_q.slot[i].rd_fp;
-      map_write_arch_o[i]   = r2_q.slot[i].rd;
-      map_write_preg_o[i]   = dest_preg[i];
-      map_write_shared_o[i] = accepted[i];
+      map_write_valid_o[i] = r2_complete & r2_q.slot[i].rd_valid;
+      map_write_fp_o[i]    = r2_q.slot[i].rd_fp;
+      map_write_arch_o[i]  = r2_q.slot[i].rd;
+      map_write_preg_o[i]  = dest_preg[i];
     end
   end
 
@@ -768,6 +906,14 @@ module rmr_rename_pipe
   );
 
   // EVENTS
+  logic [W-1:0] ports_cut;  // moves whose root got no port in R1
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      ports_cut[i] = Cfg.MovElim & r2_valid_q & r2_move_q.slot[i].ports;
+    end
+  end
+
   rmr_rename_events #(
       .Cfg          (Cfg),
       .event_t      (event_t),
@@ -775,29 +921,30 @@ module rmr_rename_pipe
       .stage_move_t (stage_move_t),
       .stage_byp_t  (stage_byp_t)
   ) u_events (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .r2_valid_i        (r2_valid_q),
-      .r2_complete_i     (r2_complete),
-      .r2_group_i        (r2_q),
-      .r2_move_i         (r2_move_q),
-      .r2_byp_i          (r2_byp_q),
-      .move_elim_i       (elim_final),
-      .byp_made_i        (|byp_final),
-      .declined_i        (declined_counted),
-      .share_saturated_i (share_saturated_i),
-      .trim_i            (trim_i),
-      .snap_capture_i    (snap_capture_o),
-      .snap_any_free_i   (snap_any_free),
-      .int_short_i       (int_short),
-      .fp_short_i        (fp_short),
-      .row_avail_i       (row_avail_i),
-      .dispatch_blocked_i(dispatch_blocked),
-      .rec_busy_i        (rec_busy_i),
-      .walk_cycle_i      (walk_cycle_i),
-      .mismatch_i        (mismatch_i),
-      .train_dropped_i   (train_dropped_i),
-      .event_o           (event_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .r2_valid_i         (r2_valid_q),
+      .r2_complete_i      (r2_complete),
+      .r2_group_i         (r2_q),
+      .r2_move_i          (r2_move_q),
+      .r2_byp_i           (r2_byp_q),
+      .move_elim_i        (elim_final),
+      .byp_made_i         (|byp_final),
+      .decline_saturated_i(declined_saturated),
+      .decline_full_i     (declined_full),
+      .decline_ports_i    (ports_cut),
+      .trim_i             (trim_i),
+      .snap_capture_i     (snap_capture_o),
+      .snap_any_free_i    (snap_any_free),
+      .int_short_i        (int_short),
+      .fp_short_i         (fp_short),
+      .row_avail_i        (row_avail_i),
+      .dispatch_blocked_i (dispatch_blocked),
+      .rec_busy_i         (rec_busy_i),
+      .walk_cycle_i       (walk_cycle_i),
+      .mismatch_i         (mismatch_i),
+      .train_dropped_i    (train_dropped_i),
+      .event_o            (event_o)
   );
 
   // ASSERTIONS
@@ -912,19 +1059,10 @@ module rmr_rename_pipe
       end
     end
 
-    // R1 takes a hint without looking at the register, so a p0 root is
-    // always eliminated only while the map keeps hints off p0.
-    for (genvar p = 0; p < Ports; p++) begin : gen_move_port
-      a_no_hint_on_p0 :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        r1_valid_q && map_read_hint_i[p] && !map_read_fp_o[p] |-> map_read_preg_i[p] != '0)
-      else $error("saturation hint on a mapping to p0");
-    end
-
     for (genvar i = 0; i < W; i++) begin : gen_move_slot
       a_share_from_candidate :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        share_valid_o[i] |-> (r2_q.slot[i].move && r2_move_q.slot[i].elim) || byp_here[i])
+        share_made[i] |-> (r2_q.slot[i].move && r2_move_q.slot[i].elim) || byp_here[i])
       else $error("share request from a slot that is no kept move or bypass");
 
       a_elim_no_pop :
@@ -941,12 +1079,12 @@ module rmr_rename_pipe
 
       if (i == 0) begin : gen_first
         a_no_new_share_slot0 :
-        assert property (@(posedge clk_i) disable iff (!rst_ni) share_valid_o[i] |-> !share_new_o[i])
+        assert property (@(posedge clk_i) disable iff (!rst_ni) share_made[i] |-> !share_slot_new[i])
         else $error("new-register share in slot 0");
       end else begin : gen_later
         a_new_share_in_group :
         assert property (@(posedge clk_i) disable iff (!rst_ni)
-          share_valid_o[i] && share_new_o[i] && !byp_here[i] && !through[i]
+          share_made[i] && share_slot_new[i] && !byp_here[i] && !through[i]
           |-> share_root_slot[i] < SlotBits'(i)
               && (r2_q.slot[share_root_slot[i]].alloc_int || r2_q.slot[share_root_slot[i]].alloc_fp))
         else $error("new-register share of a slot that takes no register");
@@ -968,10 +1106,6 @@ module rmr_rename_pipe
         else $error("chain names a slot that is no older kept move");
       end
     end
-  end else begin : gen_plain_checks
-    a_no_hint :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) hint_set_valid_o == '0)
-    else $error("saturation hint in a build without move elimination");
   end
 
   // Sharing
@@ -991,20 +1125,62 @@ module rmr_rename_pipe
       r2_valid_q && (byp_here & declined) != '0 |-> (through & ~declined) == '0)
     else $error("move through a declined bypass kept");
 
-    a_decline_offered :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (share_decline_i & ~share_valid_o) == '0)
-    else $error("decline of a share that was not offered");
+    // The applied shares of a port, with the ports that join it, equal the
+    // offers that are not declined.
+    logic [K-1:0][W-1:0] port_slots;
 
-    a_saturated_declined :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (share_saturated_i & share_valid_o & ~share_decline_i) == '0)
-    else $error("saturation cause without a decline");
+    always_comb begin
+      for (int t = 0; t < K; t++) begin
+        for (int i = 0; i < W; i++) begin
+          port_slots[t][i] = r2_share_q.slot[i].port[t];
+          for (int p = t + 1; p < K; p++) begin
+            port_slots[t][i] |= joins[p][t] & r2_share_q.slot[i].port[p];
+          end
+        end
+      end
+    end
 
-    for (genvar i = 0; i < W; i++) begin : gen_share_slot
+    for (genvar p = 0; p < K; p++) begin : gen_share_port
       a_share_not_p0 :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        share_valid_o[i] |-> share_fp_o[i] || share_preg_o[i] != '0)
+        share_valid_o[p] |-> share_fp_o[p]
+                             || (share_new_o[p] ? share_tag_o[p] : share_preg_o[p]) != '0)
       else $error("share of p0 offered");
+
+      a_port_count :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) share_valid_o[p] |-> $countones(
+          share_made & port_slots[p]
+      ) == 32'(share_count_o[p]) && $onehot(
+          r2_share_q.port[p].first & share_made
+      ))
+      else $error("port %0d offers a count other than its shares", p);
+
+      a_port_accepted :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) share_valid_o[p] |-> $countones(
+          accepted & port_slots[p]
+      ) == $countones(
+          share_accept_i[p]
+      ))
+      else $error("applied shares of port %0d differ from the offers not declined", p);
+
+      a_port_unoffered_declined :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !share_valid_o[p] && !joined[p] |-> (accepted & port_slots[p]) == '0)
+      else $error("share of port %0d kept without an offer", p);
+
+      a_port_joins_offered :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) joined[p] |-> $onehot(
+          joins[p]
+      ) && (share_valid_o & joins[p]) != '0)
+      else $error("port %0d joins no offered port", p);
+    end
+
+    for (genvar i = 0; i < W; i++) begin : gen_share_slot
+      a_share_has_port :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) share_made[i] |-> $onehot(
+          r2_share_q.slot[i].port
+      ))
+      else $error("share of slot %0d has no port", i);
     end
   end else begin : gen_no_share_checks
     a_no_sharing :
@@ -1076,7 +1252,7 @@ module rmr_rename_pipe
 
     a_byp_flight_not_offered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flight_fail |-> (share_valid_o & (byp_here | through)) == '0)
+      flight_fail |-> (share_made & (byp_here | through)) == '0)
     else $error("bypass offered with a producer out of flight");
   end
 

@@ -1,19 +1,20 @@
-// R1 of the rename pipeline: operand pointers, move chains and pre-decline.
+// R1 of the rename pipeline: operand pointers, move chains and share ports.
 module rmr_rename_r1
   import rmr_pkg::*;
 #(
-    parameter  rmr_cfg_t    Cfg            = RmrCfgDefault,
-    parameter  type         decode_req_t   = logic,
-    parameter  type         dec_slot_t     = logic,
-    parameter  type         stage_group_t  = logic,
-    parameter  type         stage_move_t   = logic,
-    localparam int unsigned W              = Cfg.Width,
-    localparam int unsigned Ports          = 4 * W,
-    localparam int unsigned PregBits       = rmr_preg_bits(Cfg),
-    localparam int unsigned ArchBits       = rmr_arch_bits(Cfg),
-    localparam int unsigned SlotBits       = rmr_slot_bits(Cfg),
-    localparam int unsigned CountBits      = rmr_count_bits(Cfg),
-    localparam int unsigned ShareCountBits = rmr_share_count_bits(Cfg)
+    parameter  rmr_cfg_t    Cfg           = RmrCfgDefault,
+    parameter  type         decode_req_t  = logic,
+    parameter  type         dec_slot_t    = logic,
+    parameter  type         stage_group_t = logic,
+    parameter  type         stage_move_t  = logic,
+    parameter  type         stage_share_t = logic,
+    localparam int unsigned W             = Cfg.Width,
+    localparam int unsigned Ports         = 4 * W,
+    localparam int unsigned PregBits      = rmr_preg_bits(Cfg),
+    localparam int unsigned ArchBits      = rmr_arch_bits(Cfg),
+    localparam int unsigned SlotBits      = rmr_slot_bits(Cfg),
+    localparam int unsigned CountBits     = rmr_count_bits(Cfg),
+    localparam int unsigned K             = rmr_share_ports(Cfg)
 ) (
     input decode_req_t         group_i,
     input dec_slot_t   [W-1:0] dec_i,
@@ -21,14 +22,10 @@ module rmr_rename_r1
     output logic [Ports-1:0]               map_read_fp_o,
     output logic [Ports-1:0][ArchBits-1:0] map_read_arch_o,
     input  logic [Ports-1:0][PregBits-1:0] map_read_preg_i,
-    input  logic [Ports-1:0]               map_read_hint_i,
-    input  logic [Ports-1:0]               map_read_shared_i, // rs1 and rs2 ports only
 
     input logic r2_valid_i,
     input stage_group_t r2_group_i,
     input stage_move_t r2_move_i,
-    input logic [CountBits-1:0] share_needs_i,  // entry needs of the group in R2
-    input logic [ShareCountBits-1:0] share_free_entries_i,
     input logic [W-1:0] r2_zero_i,  // other p0 results of R2
 
     // Final rs2 pointers, for a store that a bypass names in the group
@@ -37,19 +34,18 @@ module rmr_rename_r1
     output logic [W-1:0][SlotBits-1:0] value_slot_o,
     output logic [W-1:0][PregBits-1:0] value_map_preg_o,
     output logic [W-1:0] value_zero_o,
-    output logic [W-1:0] value_shared_o,  // read from a mapping with the shared hint
-    output logic bypass_fits_o,  // a share after the moves fits
+    output logic bypass_fits_o,  // the predicted load's root gets a port
     input logic [W-1:0] predicted_i,  // the load with a confident prediction
     input logic [W-1:0] bypass_i,  // the load taking a value register
     input logic bypass_take_i,  // the same, for any slot
 
     output stage_group_t group_o,
-    output stage_move_t  move_o
+    output stage_move_t  move_o,
+    output stage_share_t share_o
 );
 
   localparam int unsigned Operands = 4;  // rs1, rs2, rs3 and the old destination
   localparam int unsigned OldDest = 3;
-  localparam int unsigned SumBits = rmr_max(ShareCountBits, CountBits) + 1;
 
   // MAP READS
   // The ports take the register fields as encoded, so the reads start
@@ -140,7 +136,6 @@ module rmr_rename_r1
   logic [W-1:0] zero_idioms;
   logic [W-1:0] r2_zero;  // slots of R2 whose result is p0
   logic [W-1:0][Operands-1:0] direct_zero;  // direct pointer reads p0
-  logic [W-1:0][Operands-1:0] direct_shared;  // direct pointer reads a mapping with the shared hint
 
   always_comb begin
     for (int i = 0; i < W; i++) begin
@@ -160,38 +155,30 @@ module rmr_rename_r1
           direct_zero[i][j] = map_read_preg_i[Operands*i+j] == '0;
         end
         direct_zero[i][j] &= ~operand_fp[i][j];
-        direct_shared[i][j] = (j < 2) & ~operand_link[i][j] & ~seen[i][j]
-                            & map_read_shared_i[Operands*i+j];
       end
     end
   end
 
-  // FREE ENTRIES
-  // Q + k > F, with k counted from one
-  logic [SumBits-1:0] room;
-  logic [W:0] room_is;  // one-hot free entries left, 0 if none
-  logic [W:0] moves_counted;  // thermometer of the entry needs of the moves
-
-  always_comb begin
-    room = SumBits'(share_free_entries_i) - SumBits'(share_needs_i);
-    for (int n = 0; n <= W; n++) begin
-      room_is[n] = $signed(room) <= $signed(SumBits'(0)) ? n == 0 : room == SumBits'(n);
-    end
-  end
-
-  // The bypass is counted after every move of its group.
-  assign bypass_fits_o = (moves_counted & room_is) == '0;
+  // SHARE KEYS
+  // Shares of one root carry one key: a slot of the group, a slot of the group completing R2, or
+  // an architectural register read from the map. The bypassed load is its own slot's root.
+  logic [W-1:0]                             sharer;  // move that shares, or the bypassed load
+  logic [W-1:0]                             move_sharer;
+  logic [W-1:0]                             key_link;
+  logic [W-1:0]                             key_last;
+  logic [W-1:0][SlotBits-1:0]               key_slot;
+  logic [W-1:0][ArchBits-1:0]               key_arch;
+  logic [W-1:0]                             over;  // share of a root without a port
+  logic [W-1:0]                             move_over;  // the same cut, counting the moves alone
+  logic [W-1:0]                             value_zero;  // rs2 reads p0, for the bypass
 
   // FINAL POINTERS AND MOVES
   logic [W-1:0][Operands-1:0]               final_link;
   logic [W-1:0][Operands-1:0]               final_last;
   logic [W-1:0][Operands-1:0][SlotBits-1:0] final_slot;
   logic [W-1:0][Operands-1:0][PregBits-1:0] final_map_preg;
-  logic [W-1:0][Operands-1:0]               final_shared;
   logic [W-1:0]                             eliminated;
   logic [W-1:0]                             elim_zero;  // eliminated onto p0, no register
-  logic [W-1:0]                             needs;
-  logic [W-1:0][Operands-1:0]               final_zero;
 
   if (Cfg.MovElim) begin : gen_chain
     logic [W-1:0] candidate;
@@ -208,22 +195,8 @@ module rmr_rename_r1
     logic [W-1:0][Operands-1:0][PregBits-1:0] root_map_preg;
     logic [W-1:0][Operands-1:0][ArchBits-1:0] root_arch;
     logic [W-1:0][Operands-1:0] root_zero;
-    logic [W-1:0][Operands-1:0] root_shared;
     logic [W-1:0] source_zero;  // direct source reads p0
     logic [W-1:0] move_zero;  // root of the move is p0
-    logic [W-1:0] hinted;
-    logic [W-1:0] key_link;  // root that the move shares
-    logic [W-1:0] key_last;
-    logic [W-1:0] key_map;
-    logic [W-1:0][SlotBits-1:0] key_slot;
-    logic [W-1:0][ArchBits-1:0] key_arch;
-    logic [W-1:0] key_shared;
-    logic [W-1:0] on_load;  // root is the predicted load
-    logic [W-1:0] counted;  // moves that may be cut for entries
-    logic [W-1:0][W-1:0] same_root;  // [i][m], for an older counted move m
-    logic [W:0][W:0] at_least;  // thermometer of needs below
-    logic [W-1:0] over;  // need past the free entries
-    logic [W-1:0] full;
 
     // Full chains
     // The hops between moves are closed by squaring, so the depth grows
@@ -281,7 +254,6 @@ module rmr_rename_r1
             root_map_preg[i][j] = operand_map_preg[i][j];
             root_arch[i][j]     = operand_valid[i][j] ? operand_arch[i][j] : '0;
             root_zero[i][j]     = direct_zero[i][j];
-            root_shared[i][j]   = direct_shared[i][j];
           end else begin
             root_link[i][j]     = 1'b0;
             root_last[i][j]     = 1'b0;
@@ -289,7 +261,6 @@ module rmr_rename_r1
             root_map_preg[i][j] = '0;
             root_arch[i][j]     = '0;
             root_zero[i][j]     = 1'b0;
-            root_shared[i][j]   = 1'b0;
             for (int m = 0; m < W; m++) begin
               for (int s = 0; s < 2; s++) begin
                 if (deepest[i][j][m] && source[m][s]) begin
@@ -299,7 +270,6 @@ module rmr_rename_r1
                   root_map_preg[i][j] |= map_read_preg_i[Operands*m+s];
                   root_arch[i][j] |= operand_arch[m][s];
                   root_zero[i][j] |= direct_zero[m][s];
-                  root_shared[i][j] |= direct_shared[m][s];
                 end
               end
             end
@@ -325,124 +295,51 @@ module rmr_rename_r1
       end
     end
 
-    // Pre-decline
-    // A hint counts only for a move that reads its source from the map
-    // itself, and a mapping to p0 never carries one.
+    // Keys of the shares
+    // The key is the direct pointer of the root, so a move whose root is the
+    // predicted load carries that load's slot.
     always_comb begin
       for (int i = 0; i < W; i++) begin
-        hinted[i] = 1'b0;
+        key_link[i] = 1'b0;
+        key_last[i] = 1'b0;
+        key_slot[i] = '0;
+        key_arch[i] = '0;
         for (int s = 0; s < 2; s++) begin
           if (source[i][s]) begin
-            hinted[i] = candidate[i] & ~operand_link[i][s] & ~seen[i][s] & map_read_hint_i[Operands*i+s];
+            key_link[i] = root_link[i][s];
+            key_last[i] = root_last[i][s];
+            key_slot[i] = root_slot[i][s];
+            key_arch[i] = root_arch[i][s];
           end
         end
+        move_sharer[i] = candidate[i] & ~move_zero[i];
       end
     end
 
-    // Roots for entries
-    // Moves behind a hinted move share its new register, so their root is
-    // that slot. A move whose root is the predicted load needs no entry.
+    assign eliminated = candidate & ~over;
+    assign elim_zero  = eliminated & move_zero;
+
     always_comb begin
       for (int i = 0; i < W; i++) begin
-        key_link[i]   = 1'b0;
-        key_last[i]   = 1'b0;
-        key_slot[i]   = '0;
-        key_arch[i]   = '0;
-        key_shared[i] = 1'b0;
-        for (int s = 0; s < 2; s++) begin
-          if (source[i][s]) begin
-            if ((deepest[i][s] & hinted) != '0) begin
-              key_link[i] = 1'b1;
-              key_slot[i] = encode(deepest[i][s]);
-            end else begin
-              key_link[i]   = root_link[i][s];
-              key_last[i]   = root_last[i][s];
-              key_slot[i]   = root_slot[i][s];
-              key_arch[i]   = root_arch[i][s];
-              key_shared[i] = root_shared[i][s];
-            end
-          end
-        end
-        key_map[i] = ~key_link[i] & ~key_last[i];
-        key_shared[i] &= key_map[i];
-
-        on_load[i] = 1'b0;
-        for (int m = 0; m < W; m++) begin
-          on_load[i] |= key_link[i] & predicted_i[m] & (key_slot[i] == SlotBits'(m));
-        end
-        counted[i] = candidate[i] & ~hinted[i] & ~move_zero[i] & ~on_load[i];
+        value_zero[i] = root_zero[i][1] & ((hop[i][1] & move_over) == '0);
       end
-
-      same_root = '0;
-      for (int i = 0; i < W; i++) begin
-        for (int m = 0; m < i; m++) begin
-          same_root[i][m] = counted[m] & (dec_i[m].rd_fp == dec_i[i].rd_fp)
-                          & ((key_link[i] & key_link[m] & (key_slot[i] == key_slot[m]))
-                           | (key_last[i] & key_last[m] & (key_slot[i] == key_slot[m]))
-                           | (key_map[i] & key_map[m] & (key_arch[i] == key_arch[m])));
-        end
-        needs[i] = counted[i] & (same_root[i] == '0) & ~key_shared[i];
-      end
-    end
-
-    // Needs numbered in slot order, and whole roots cut past the free entries
-    always_comb begin
-      for (int i = 0; i <= W; i++) begin
-        at_least[i] = '0;
-        at_least[i][0] = 1'b1;
-        for (int k = 0; k < i; k++) begin
-          for (int n = W; n > 0; n--) begin
-            at_least[i][n] = at_least[i][n] | (at_least[i][n-1] & needs[k]);
-          end
-        end
-      end
-
-      moves_counted = at_least[W];
-      for (int i = 0; i < W; i++) begin
-        over[i] = needs[i] & ((at_least[i] & room_is) != '0);
-      end
-      for (int i = 0; i < W; i++) begin
-        full[i] = over[i];
-        for (int m = 0; m < i; m++) begin
-          full[i] |= same_root[i][m] & over[m];
-        end
-        full[i] &= counted[i];
-      end
-      eliminated = candidate & ~hinted & ~full;
-      elim_zero  = eliminated & move_zero;
     end
 
     // Final pointers
-    // A chain stops at a pre-declined move, whose new register is read.
-    // Pre-decline for entries cuts whole roots and the hint only the
-    // deepest move, so the first hop and the deepest move are the only cuts.
+    // A chain stops at a move declined for the ports, whose new register is
+    // read. The port limit cuts whole roots, so the first hop is the only cut.
     always_comb begin
       move_o = '0;
       for (int i = 0; i < W; i++) begin
         for (int j = 0; j < Operands; j++) begin
           logic cut_first;
-          logic cut_deep;
 
-          cut_first            = (hop[i][j] & full) != '0;
-          cut_deep             = (deepest[i][j] & hinted) != '0;
-
+          cut_first            = (hop[i][j] & over) != '0;
           final_map_preg[i][j] = root_map_preg[i][j];
-          final_zero[i][j]     = root_zero[i][j] & ~cut_first & ~cut_deep;
-          final_shared[i][j]   = root_shared[i][j] & ~cut_first & ~cut_deep;
           if (cut_first) begin
             final_link[i][j] = 1'b1;
             final_last[i][j] = 1'b0;
             final_slot[i][j] = operand_link_slot[i][j];
-          end else if (cut_deep) begin
-            final_link[i][j] = 1'b1;
-            final_last[i][j] = 1'b0;
-            final_slot[i][j] = '0;
-            for (int m = 0; m < W; m++) begin
-              if (deepest[i][j][m]) begin
-                final_slot[i][j] |= SlotBits'(m);
-              end
-            end
-            move_o.slot[i].chain[j] = chain[i][j] & ~deepest[i][j];
           end else begin
             final_link[i][j] = root_link[i][j];
             final_last[i][j] = root_last[i][j];
@@ -451,17 +348,10 @@ module rmr_rename_r1
           end
         end
 
-        move_o.slot[i].elim                 = eliminated[i];
-        move_o.slot[i].share                = eliminated[i] & ~move_zero[i];
-        move_o.slot[i].source               = dec_i[i].move_src;
-        move_o.slot[i].predecline_saturated = hinted[i];
-        move_o.slot[i].predecline_full      = full[i];
-        for (int s = 0; s < 2; s++) begin
-          if (source[i][s]) begin
-            move_o.slot[i].root_map  = ~final_link[i][s] & ~final_last[i][s];
-            move_o.slot[i].root_arch = root_arch[i][s];
-          end
-        end
+        move_o.slot[i].elim   = eliminated[i];
+        move_o.slot[i].share  = eliminated[i] & ~move_zero[i];
+        move_o.slot[i].source = dec_i[i].move_src;
+        move_o.slot[i].ports  = over[i] & candidate[i];
       end
     end
 
@@ -473,31 +363,144 @@ module rmr_rename_r1
           final_last[i][j]     = direct_last[i][j];
           final_slot[i][j]     = direct_slot[i][j];
           final_map_preg[i][j] = operand_map_preg[i][j];
-          final_zero[i][j]     = direct_zero[i][j];
-          final_shared[i][j]   = direct_shared[i][j];
         end
+        key_link[i] = 1'b0;
+        key_last[i] = 1'b0;
+        key_slot[i] = '0;
+        key_arch[i] = '0;
       end
-      eliminated       = '0;
-      elim_zero        = '0;
-      needs            = '0;
-      move_o           = '0;
-      moves_counted    = '0;
-      moves_counted[0] = 1'b1;
+      move_sharer = '0;
+      move_o      = '0;
+    end
+
+    assign eliminated = '0;
+    assign elim_zero  = '0;
+
+    always_comb begin
+      for (int i = 0; i < W; i++) begin
+        value_zero[i] = direct_zero[i][1];
+      end
     end
 
     logic unused_inputs;
-    assign unused_inputs = ^{map_read_hint_i, r2_move_i, predicted_i};
+    assign unused_inputs = ^{r2_move_i, predicted_i, over, move_over};
+  end
+
+  // ROOT NUMBERS AND PORTS
+  // Roots are numbered in slot order of their first share. Those numbered K
+  // and up get no port, and their shares are renamed as ordinary µops. The
+  // bypass is the first share of its root, because every move that reads
+  // the load is younger, and it is taken only when its root gets a port.
+  logic [W-1:0][        W-1:0] same_root;  // [i][m], for an older share m
+  logic [W-1:0][        W-1:0] move_same;  // the same among the moves alone
+  logic [W-1:0]                first;
+  logic [W-1:0]                move_first;
+  logic [W-1:0][CountBits-1:0] first_number;  // firsts below the slot
+  logic [W-1:0][CountBits-1:0] move_number;
+  logic [W-1:0][CountBits-1:0] root_number;
+  logic [W-1:0][CountBits-1:0] root_rank;  // from 1, in slot order
+
+  assign sharer = move_sharer | (bypass_i & {W{Cfg.MemByp}});
+
+  // The moves' own keys, without the load's, give the fit of the bypass,
+  // which the load's key then depends on.
+  function automatic logic same_key(logic link_a, logic last_a, logic [SlotBits-1:0] slot_a,
+                                    logic [ArchBits-1:0] arch_a, logic link_b, logic last_b,
+                                    logic [SlotBits-1:0] slot_b, logic [ArchBits-1:0] arch_b);
+    return (link_a & link_b & (slot_a == slot_b)) | (last_a & last_b & (slot_a == slot_b))
+         | (~link_a & ~last_a & ~link_b & ~last_b & (arch_a == arch_b));
+  endfunction
+
+  always_comb begin
+    move_same = '0;
+    for (int i = 0; i < W; i++) begin
+      for (int m = 0; m < i; m++) begin
+        move_same[i][m] = move_sharer[i] & move_sharer[m] & (dec_i[m].rd_fp == dec_i[i].rd_fp)
+                        & same_key(
+          key_link[i],
+          key_last[i],
+          key_slot[i],
+          key_arch[i],
+          key_link[m],
+          key_last[m],
+          key_slot[m],
+          key_arch[m]
+        );
+      end
+      move_first[i] = move_sharer[i] & (move_same[i] == '0);
+    end
+    for (int i = 0; i < W; i++) begin
+      move_number[i] = '0;
+      for (int m = 0; m < i; m++) begin
+        move_number[i] += CountBits'(move_first[m]);
+      end
+    end
+    for (int i = 0; i < W; i++) begin
+      logic [CountBits-1:0] number;
+      number = move_number[i];
+      for (int m = 0; m < i; m++) begin
+        if (move_same[i][m] & move_first[m]) begin
+          number = move_number[m];
+        end
+      end
+      move_over[i] = move_sharer[i] & (32'(number) >= K);
+    end
+  end
+
+  // A move that reads the bypassed load joins the load's root.
+  always_comb begin
+    same_root = move_same;
+    for (int i = 0; i < W; i++) begin
+      for (int m = 0; m < i; m++) begin
+        same_root[i][m] |= move_sharer[i] & bypass_i[m] & Cfg.MemByp
+                         & (dec_i[m].rd_fp == dec_i[i].rd_fp)
+                         & key_link[i] & (key_slot[i] == SlotBits'(m));
+      end
+      first[i] = sharer[i] & (same_root[i] == '0);
+    end
+
+    for (int i = 0; i < W; i++) begin
+      first_number[i] = '0;
+      root_rank[i]    = CountBits'(1);
+      for (int m = 0; m < i; m++) begin
+        first_number[i] += CountBits'(first[m]);
+        root_rank[i] += CountBits'(same_root[i][m]);
+      end
+    end
+
+    for (int i = 0; i < W; i++) begin
+      root_number[i] = first[i] ? first_number[i] : '0;
+      for (int m = 0; m < i; m++) begin
+        if (same_root[i][m] & first[m]) begin
+          root_number[i] = first_number[m];
+        end
+      end
+      over[i] = sharer[i] & (32'(root_number[i]) >= K);
+    end
+  end
+
+  // Only moves below the load come before it, so the fit reads their count.
+  always_comb begin
+    bypass_fits_o = 1'b1;
+    for (int i = 0; i < W; i++) begin
+      if (predicted_i[i] && 32'(move_number[i]) >= K) begin
+        bypass_fits_o = 1'b0;
+      end
+    end
   end
 
   // BYPASS VALUE POINTERS
+  // A store that a bypass names is older than the load, so the moves on
+  // its chain are cut alike whether the bypass is counted or not. The p0
+  // test takes the cut of the moves alone, which keeps the bypass decision
+  // off its own input.
   always_comb begin
     for (int i = 0; i < W; i++) begin
       value_link_o[i]     = final_link[i][1];
       value_last_o[i]     = final_last[i][1];
       value_slot_o[i]     = final_slot[i][1];
       value_map_preg_o[i] = final_map_preg[i][1];
-      value_zero_o[i]     = final_zero[i][1];
-      value_shared_o[i]   = ~final_link[i][1] & ~final_last[i][1] & final_shared[i][1];
+      value_zero_o[i]     = value_zero[i];
     end
   end
 
@@ -560,6 +563,35 @@ module rmr_rename_r1
     end
   end
 
+  // PORT FIELDS
+  logic [W-1:0] to_snap;  // slots at or before the snapshot's branch
+
+  always_comb begin
+    share_o = '0;
+    for (int i = 0; i < W; i++) begin
+      to_snap[i] = 1'b0;
+      for (int k = i; k < W; k++) begin
+        to_snap[i] |= snap_first[k];
+      end
+    end
+    for (int i = 0; i < W; i++) begin
+      for (int r = 0; r < W; r++) begin
+        share_o.slot[i].rank[r] = sharer[i] & (root_rank[i] == CountBits'(r + 1));
+      end
+      for (int p = 0; p < K; p++) begin
+        logic here;
+        here = sharer[i] & ~over[i] & (root_number[i] == CountBits'(p));
+        share_o.slot[i].port[p] = here;
+        share_o.port[p].valid |= here;
+        share_o.port[p].first[i] = here & first[i];
+        share_o.port[p].count += CountBits'(here);
+        share_o.port[p].capture += CountBits'(here & to_snap[i]);
+        share_o.port[p].bypass |= here & bypass_i[i];
+      end
+    end
+  end
+
+
   // RESULT
   function automatic rmr_log_mem_e log_mem(rmr_mem_e mem, logic has_dest);
     case (mem)
@@ -574,7 +606,7 @@ module rmr_rename_r1
 
   logic unused_fields;
   assign unused_fields = ^{group_i.history, r2_group_i.length, r2_group_i.int_pops, r2_group_i.fp_pops,
-                           r2_group_i.int_takes, r2_group_i.fp_takes, r2_group_i.needs,
+                           r2_group_i.int_takes, r2_group_i.fp_takes,
                            r2_group_i.snap_want, r2_group_i.snap_slot};
 
   always_comb begin
@@ -618,7 +650,6 @@ module rmr_rename_r1
     end
     group_o.int_pops  = int_bypass_below[W] ? int_before_load[W] : int_before[W];
     group_o.fp_pops   = fp_bypass_below[W] ? fp_before_load[W] : fp_before[W];
-    group_o.needs     = count_ones(needs);
 
     // Registers the group may take: its allocations, every share that is
     // not eliminated onto p0, and the bypassed load with the moves through it

@@ -21,10 +21,8 @@ module rmr_rename_r2
 
     // Early
     input logic [W-1:0] byp_here_i,
-    input logic [W-1:0] through_i,
     input logic [PregBits-1:0] value_outside_i,  // bypass value from outside the group
     output logic [W-1:0] allocated_o,  // takes a register without a decline
-    output logic [W-1:0][PregBits-1:0] share_preg_o,  // the register each share names
 
     // Late
     input logic [W-1:0] declined_i,
@@ -32,7 +30,7 @@ module rmr_rename_r2
     output logic [PregBits-1:0] value_final_o,
     output logic [W-1:0][Operands-1:0][PregBits-1:0] operand_preg_o,
     output logic [W-1:0][PregBits-1:0] dest_preg_o,
-    output logic [W-1:0][PregBits-1:0] share_tag_o
+    output logic [W-1:0][PregBits-1:0] alloc_final_o  // the register each slot takes after declines
 );
 
   // Only the slots, move state and value selects are read here.
@@ -43,9 +41,8 @@ module rmr_rename_r2
   // Slot i takes window[rank + d], where d counts the declined shares of
   // its class below it. Every d is selected here from registered state, so
   // the decline only picks one candidate at the end.
-  logic [W-1:0][       W-1:0][PregBits-1:0] list_pick;  // [slot][d]
-  logic [W-1:0][PregBits-1:0]               alloc_early;  // d of zero, for the buffer match
-  logic [W-1:0][       W-1:0]               same_class;  // [slot][older slot]
+  logic [W-1:0][W-1:0][PregBits-1:0] list_pick;  // [slot][d]
+  logic [W-1:0][W-1:0]               same_class;  // [slot][older slot]
 
   always_comb begin
     for (int i = 0; i < W; i++) begin
@@ -58,42 +55,8 @@ module rmr_rename_r2
           end
         end
       end
-      alloc_early[i] = allocated_o[i] ? list_pick[i][0] : '0;
       for (int k = 0; k < W; k++) begin
         same_class[i][k] = (k < i) & (group_i.slot[k].rd_fp == group_i.slot[i].rd_fp);
-      end
-    end
-  end
-
-  // EARLY NAMES OF THE SHARES
-  // The buffer groups and matches on the registers ranked in R1. A register
-  // from the list never matches an entry, and distinct slots take distinct
-  // ones, so the late re-rank cannot change a match. The root slot comes
-  // decoded from R1, and the bypass value joins the same select, so the list
-  // registers pass one AND-OR.
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      logic                value;  // the bypassed load or a move through it
-      logic [PregBits-1:0] outside;
-      logic [       W-1:0] slot_pick;
-
-      value = byp_here_i[i] | through_i[i];
-      outside = move_i.slot[i].source ? group_i.slot[i].operand[1].map_preg
-                                      : group_i.slot[i].operand[0].map_preg;
-      if (move_i.slot[i].root_pick != '0 || move_i.slot[i].last_pick != '0) begin
-        outside = '0;
-      end
-      for (int k = 0; k < W; k++) begin
-        outside |= last_preg_i[k] & {PregBits{move_i.slot[i].last_pick[k]}};
-      end
-      if (value) begin
-        outside = value_outside_i;
-      end
-
-      slot_pick = value ? byp_i.pick_slot : move_i.slot[i].root_pick;
-      share_preg_o[i] = outside;
-      for (int k = 0; k < W; k++) begin
-        share_preg_o[i] |= alloc_early[k] & {PregBits{slot_pick[k]}};
       end
     end
   end
@@ -229,6 +192,6 @@ module rmr_rename_r2
     end
   end
 
-  assign share_tag_o = dest_preg_o;
+  assign alloc_final_o = alloc_final;
 
 endmodule

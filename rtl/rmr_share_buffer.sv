@@ -4,30 +4,33 @@ module rmr_share_buffer
 #(
     parameter rmr_cfg_t Cfg = RmrCfgDefault,
     localparam int unsigned W = Cfg.Width,
+    localparam int unsigned K = rmr_share_ports(Cfg),
     localparam int unsigned PregBits = rmr_preg_bits(Cfg),
     localparam int unsigned SnapBits = rmr_snap_bits(Cfg),
-    localparam int unsigned SlotBits = rmr_slot_bits(Cfg),
+    localparam int unsigned CountBits = rmr_count_bits(Cfg),
     localparam int unsigned ShareCountBits = rmr_share_count_bits(Cfg)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // RENAME SIDE (R2)
-    input  logic [W-1:0]               share_valid_i,
-    input  logic [W-1:0]               share_fp_i,
-    input  logic [W-1:0][PregBits-1:0] share_preg_i,
-    input  logic [W-1:0]               share_new_i,        // allocated by the same group, no match
-    input  logic [W-1:0][PregBits-1:0] share_tag_i,        // final register of a share_new offer
-    input  logic [W-1:0]               share_bypass_i,     // the bypassed load
-    output logic [W-1:0]               share_decline_o,
-    output logic [W-1:0]               share_saturated_o,  // decline cause: counter, else no entry
-    output logic [W-1:0]               share_limit_o,      // its entry is at the limit
-    input  logic                       share_apply_i,      // the group completes
+    // RENAME SIDE (R2), one port per root register
+    input logic [K-1:0] share_valid_i,
+    input logic [K-1:0] share_fp_i,
+    input logic [K-1:0][PregBits-1:0] share_preg_i,
+    input logic [K-1:0] share_new_i,  // allocated by the same group, no match
+    input logic [K-1:0][PregBits-1:0] share_tag_i,  // final register of a share_new port
+    input logic [K-1:0][CountBits-1:0] share_count_i,  // shares offered, at least one
+    input logic [K-1:0][W-1:0] share_capture_i,  // [p][r - 1]: rank r is kept by a snapshot
+    input logic [K-1:0][W-1:0] share_bypass_i,  // [p][r - 1]: rank r is the bypassed load
+    output logic [K-1:0][W-1:0] share_accept_o,  // [p][r - 1]: rank r is accepted
+    output logic [K-1:0] share_full_o,  // new register without a free entry
+    input logic share_apply_i,  // the group completes
 
     // WALK DECREMENTS
-    input logic [W-1:0]               unshare_valid_i,
-    input logic [W-1:0]               unshare_fp_i,
-    input logic [W-1:0][PregBits-1:0] unshare_preg_i,
+    input logic [K-1:0]                unshare_valid_i,
+    input logic [K-1:0]                unshare_fp_i,
+    input logic [K-1:0][ PregBits-1:0] unshare_preg_i,
+    input logic [K-1:0][CountBits-1:0] unshare_count_i,
 
     // COMMIT SIDE (C2)
     input  logic [       W-1:0]               commit_valid_i,
@@ -47,21 +50,17 @@ module rmr_share_buffer
     // SNAPSHOTS AND RECOVERY
     input logic                snap_capture_i,
     input logic [SnapBits-1:0] snap_id_i,
-    input logic [SlotBits-1:0] snap_slot_i,     // slot of the branch; younger shares are left out
     input logic                restore_i,
     input logic [SnapBits-1:0] restore_id_i,
     input logic                recovering_i,
 
-    output logic                      hint_clear_o,
-    output logic [ShareCountBits-1:0] free_entries_o,
-    output logic [ShareCountBits-1:0] used_o,          // entries in use, for the status port
+    output logic [ShareCountBits-1:0] used_o,  // entries in use, for the status port
     output logic                      trim_o
 );
 
   localparam int unsigned Entries = Cfg.ShareEntries;
   localparam int unsigned Snapshots = Cfg.Snapshots;
   localparam int unsigned CounterBits = Cfg.CounterBits;
-  localparam int unsigned CountBits = rmr_count_bits(Cfg);
   localparam int unsigned TagBits = PregBits + 1;
   localparam int unsigned CounterMax = (1 << CounterBits) - 1;
 
@@ -75,6 +74,15 @@ module rmr_share_buffer
     total = '0;
     for (int k = 0; k < W; k++) begin
       total = total + count_t'(bits[k]);
+    end
+    return total;
+  endfunction
+
+  function automatic counter_t count_ranks_of(logic [W-1:0] ranks);
+    counter_t total;
+    total = '0;
+    for (int r = 0; r < W; r++) begin
+      total = total + counter_t'(ranks[r]);
     end
     return total;
   endfunction
@@ -114,181 +122,52 @@ module rmr_share_buffer
   counter_t [Snapshots-1:0][Entries-1:0] snap_count;  // referenced plus bias at capture
   logic     [  Entries-1:0]              entry_bypass;  // a bypass has shared the entry
 
-  // RENAME AND WALK MATCH
-  // Walk decrements come only while the pipeline is empty, so they use the match ports of the
-  // rename side. The port takes its tag by the share request, which settles long before the walk
+  // PORT MATCH
+  // Each port names one register, and no two ports of a cycle name the same one, so an entry is
+  // hit by at most one port. Walk decrements come only while the pipeline is empty and use the
+  // same ports. A port takes its tag by the share valid bit, which settles long before the walk
   // valid bits, to keep the walk control off the decline path.
-  tag_t     [        W-1:0]              share_tag;
-  tag_t     [        W-1:0]              entry_tag;  // written into a new entry
-  tag_t     [        W-1:0]              port_tag;
-  logic     [        W-1:0][Entries-1:0] port_hit;
-  logic     [        W-1:0][Entries-1:0] share_hit;
+  tag_t     [        K-1:0]              share_tag;
+  tag_t     [        K-1:0]              entry_tag;  // written into a new entry
+  tag_t     [        K-1:0]              port_tag;
+  count_t   [        K-1:0]              port_count;
+  logic     [        K-1:0][Entries-1:0] port_hit;
+  logic     [        K-1:0][Entries-1:0] share_hit;
+  logic     [        K-1:0][Entries-1:0] walk_hit;
   logic                                  walking;
 
   // The final register arrives after the decline, so it stays out of the match block.
   always_comb begin
-    for (int i = 0; i < W; i++) begin
-      entry_tag[i] = share_new_i[i] ? {share_fp_i[i], share_tag_i[i]} : {share_fp_i[i], share_preg_i[i]};
+    for (int p = 0; p < K; p++) begin
+      entry_tag[p] = {share_fp_i[p], share_new_i[p] ? share_tag_i[p] : share_preg_i[p]};
     end
   end
 
   always_comb begin
-    for (int i = 0; i < W; i++) begin
-      share_tag[i] = {share_fp_i[i], share_preg_i[i]};
-      port_tag[i]  = share_valid_i[i] ? share_tag[i] : {unshare_fp_i[i], unshare_preg_i[i]};
+    for (int p = 0; p < K; p++) begin
+      share_tag[p]  = {share_fp_i[p], share_preg_i[p]};
+      port_tag[p]   = share_valid_i[p] ? share_tag[p] : {unshare_fp_i[p], unshare_preg_i[p]};
+      port_count[p] = share_valid_i[p] ? share_count_i[p] : unshare_count_i[p];
       for (int e = 0; e < Entries; e++) begin
-        port_hit[i][e]  = valid_q[e] && tag_q[e] == port_tag[i];
-        share_hit[i][e] = port_hit[i][e] && share_valid_i[i] && !share_new_i[i];
+        port_hit[p][e]  = valid_q[e] && tag_q[e] == port_tag[p];
+        share_hit[p][e] = port_hit[p][e] && share_valid_i[p] && !share_new_i[p];
+        walk_hit[p][e]  = port_hit[p][e] && unshare_valid_i[p];
       end
     end
   end
 
   assign walking = |unshare_valid_i;
 
-  // REQUEST GROUPS
-  // Shares and walk decrements are grouped by register alike.
-  logic   [W-1:0]        port_valid;
-  logic   [W-1:0][W-1:0] same_register;  // [i][j], for an older request j
-  logic   [W-1:0]        first_request;
-  count_t [W-1:0]        request_rank;  // from 1, in slot order within its group
-  count_t [W-1:0]        group_size;
-  logic   [W-1:0]        capture_port;  // slot at or before the branch of a capture
-  count_t [W-1:0]        capture_group_size;
-
-  assign port_valid = share_valid_i | unshare_valid_i;
-
-  always_comb begin
-    same_register = '0;
-    for (int i = 0; i < W; i++) begin
-      for (int j = 0; j < i; j++) begin
-        same_register[i][j] = port_valid[i] && port_valid[j] && port_tag[i] == port_tag[j];
-      end
-    end
-    for (int i = 0; i < W; i++) begin
-      first_request[i] = share_valid_i[i] && !(|same_register[i]);
-      request_rank[i]  = count_ones(same_register[i]) + count_t'(1);
-      group_size[i]    = '0;
-      for (int k = 0; k < W; k++) begin
-        if (k == i || same_register[k][i]) begin
-          group_size[i] = group_size[i] + count_t'(1);
-        end
-      end
-    end
-    for (int i = 0; i < W; i++) begin
-      capture_port[i] = i <= 32'(snap_slot_i);
-    end
-    for (int j = 0; j < W; j++) begin
-      capture_group_size[j] = '0;
-      for (int k = 0; k < W; k++) begin
-        if (capture_port[k] && (k == j || same_register[k][j])) begin
-          capture_group_size[j] = capture_group_size[j] + count_t'(1);
-        end
-      end
-    end
-  end
-
-  // DECLINES
-  // The headroom of a counter is its complement, because the limit is all ones. Each entry tests
-  // every request rank against its own registered counter, so the late matches only steer short
-  // selects.
-  logic [W-1:0] matched;
-  counter_t [W-1:0] headroom;
-  logic [W-1:0] saturated;
-  logic [W-1:0] new_register;
-  count_t [W-1:0] alloc_rank;  // free entries taken by older registers of the group
-  logic [W:0] enough;  // [m]: at least m entries free at the start of the cycle
-  logic [Entries-1:0][W:1] past_limit;  // [e][r]: a share of rank r finds no headroom
-  logic [W-1:0][Entries-1:0] over_limit;  // [i][e]: the same for request i
-  logic [W-1:0][W:0] room_left;  // [j][m]: at least m free entries left for slot j
-  logic [W:0] free_left;
-  logic [W-1:0] full_first;
-  logic [W-1:0] full;
-
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      counter_t room;
-      room = ~referenced_q[e];
-      for (int r = 1; r <= W; r++) begin
-        past_limit[e][r] = 32'(r) > 32'(room);
-      end
-    end
-    for (int i = 0; i < W; i++) begin
-      matched[i]  = |share_hit[i];
-      headroom[i] = '0;
-      for (int e = 0; e < Entries; e++) begin
-        headroom[i] |= ~referenced_q[e] & {CounterBits{share_hit[i][e]}};
-        over_limit[i][e] = 1'b0;
-        for (int r = 1; r <= W; r++) begin
-          over_limit[i][e] |= past_limit[e][r] && request_rank[i] == count_t'(r);
-        end
-      end
-      if (matched[i]) begin
-        saturated[i] = |(share_hit[i] & over_limit[i]);
-      end else begin
-        saturated[i] = 32'(request_rank[i]) > CounterMax;
-      end
-      new_register[i] = first_request[i] && !matched[i];
-    end
-    // The free entries left to each slot pass down the slots as a thermometer code, each new
-    // register shifting it by one.
-    free_left = enough;
-    for (int j = 0; j < W; j++) begin
-      room_left[j] = free_left;
-      if (new_register[j]) begin
-        free_left = {1'b0, free_left[W:1]};
-      end
-    end
-    for (int j = 0; j < W; j++) begin
-      alloc_rank[j] = '0;
-      for (int k = 0; k < j; k++) begin
-        alloc_rank[j] = alloc_rank[j] + count_t'(new_register[k]);
-      end
-      full_first[j] = new_register[j] && !room_left[j][1];
-    end
-    for (int i = 0; i < W; i++) begin
-      full[i] = full_first[i];
-      for (int j = 0; j < i; j++) begin
-        full[i] |= same_register[i][j] && full_first[j];
-      end
-    end
-  end
-
-  assign share_decline_o   = share_valid_i & (full | saturated);
-  assign share_saturated_o = share_valid_i & ~full & saturated;
-
-  // A hint is only worth setting on an entry already at the limit. One that reaches it in the
-  // completing cycle is caught by the next group.
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      share_limit_o[i] = matched[i] && headroom[i] == '0;
-    end
-  end
-
-  // ALLOCATION
+  // FREE ENTRIES
   // The k-th new register of the group takes the k-th entry free at the start of the cycle. The
-  // order of the free entries comes from registered bits alone and settles beside the matches,
-  // so only the late selects of the new registers run on to the entries. A register allocated by
-  // the group is grouped on its early name, and the entry stores the final one, which a decline
-  // of an older slot can shift. Neither is ever on the list of an entry, so the names differ
-  // only in the stored tag. A register declined for
-  // a full buffer finds no free entry at its rank, and shares past the limit are clipped from the
-  // count, so an allocation holds the accepted shares alone.
+  // order comes from registered bits alone and settles beside the matches.
   localparam int unsigned Half = Entries / 2;
 
-  logic     [Entries-1:0]              free_start;
-  logic     [        W:0][  Entries:0] free_below;  // [m][e]: at least m free entries below e
-  logic     [        W:0][  Entries:0] upper_below;  // the same from the upper half
-  logic     [      W-1:0][Entries-1:0] free_pick;  // [k]: the k-th free entry
-  logic     [      W-1:0][      W-1:0] rank_select;  // [k][j]: new register j is the k-th
-  logic     [      W-1:0]              rank_taken;
-  tag_t     [      W-1:0]              rank_tag;
-  counter_t [      W-1:0]              rank_count;
-  counter_t [      W-1:0]              rank_capture;  // shares of the slots a snapshot keeps
-  logic     [Entries-1:0]              alloc;
-  logic     [Entries-1:0]              alloc_taken;  // the allocation if the group completes
-  tag_t     [Entries-1:0]              alloc_tag;
-  counter_t [Entries-1:0]              alloc_count;
-  counter_t [Entries-1:0]              alloc_capture;
+  logic [Entries-1:0]              free_start;
+  logic [        K:0][  Entries:0] free_below;  // [m][e]: at least m free entries below e
+  logic [        K:0][  Entries:0] upper_below;  // the same from the upper half
+  logic [      K-1:0][Entries-1:0] free_pick;  // [k]: the k-th free entry
+  logic [        K:0]              enough;  // [m]: at least m entries free
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -303,7 +182,7 @@ module rmr_share_buffer
       upper_below[0][e] = 1'b1;
     end
     for (int e = 0; e < Entries; e++) begin
-      for (int m = 1; m <= W; m++) begin
+      for (int m = 1; m <= K; m++) begin
         if (e < Half) begin
           free_below[m][e+1] = free_below[m][e] || (free_start[e] && free_below[m-1][e]);
         end else begin
@@ -312,18 +191,18 @@ module rmr_share_buffer
       end
     end
     for (int e = Half + 1; e < Entries; e++) begin
-      for (int m = 1; m <= W; m++) begin
+      for (int m = 1; m <= K; m++) begin
         for (int t = 0; t <= m; t++) begin
           free_below[m][e] |= free_below[t][Half] && upper_below[m-t][e];
         end
       end
     end
-    for (int k = 0; k < W; k++) begin
+    for (int k = 0; k < K; k++) begin
       for (int e = 0; e < Entries; e++) begin
         free_pick[k][e] = free_start[e] && free_below[k][e] && !free_below[k+1][e];
       end
     end
-    for (int m = 0; m <= W; m++) begin
+    for (int m = 0; m <= K; m++) begin
       enough[m] = 1'b0;
       for (int t = 0; t <= m; t++) begin
         enough[m] |= free_below[t][Half] && upper_below[m-t][Entries];
@@ -331,29 +210,113 @@ module rmr_share_buffer
     end
   end
 
+  // ACCEPTED SHARES
+  // A port that matches an entry gets the entry's headroom, the complement of referenced because
+  // the limit is all ones. A port that matches none needs a new entry, and its shares are all
+  // accepted when one is free at its rank among the new registers, and none otherwise. The
+  // answer is a thermometer over the ranks, formed per entry from registered counters and the
+  // port's count before the match, so the match only steers an AND-OR.
+  logic     [Entries-1:0][W-1:0] room_ranks;  // [e][r - 1]: r shares fit
+  logic     [      K-1:0][W-1:0] count_ranks;  // [p][r - 1]: the port offers r shares
+  logic     [      K-1:0][W-1:0] matched_ranks;
+  logic     [      K-1:0]        new_fits;
+  logic     [      K-1:0]        matched;
+  logic     [      K-1:0]        new_register;
+  count_t   [      K-1:0]        new_rank;
+  logic     [      K-1:0][K-1:0] rank_select;  // [k][p]: port p holds the k-th new register
+  logic     [      K-1:0]        rank_taken;
+  tag_t     [      K-1:0]        rank_tag;
+  counter_t [      K-1:0]        rank_count;
+  counter_t [      K-1:0]        rank_capture;
+  logic     [      K-1:0]        rank_bypass;
+
   always_comb begin
-    for (int k = 0; k < W; k++) begin
-      rank_tag[k]     = '0;
+    for (int e = 0; e < Entries; e++) begin
+      counter_t room;
+      room = ~referenced_q[e];
+      for (int r = 1; r <= W; r++) begin
+        room_ranks[e][r-1] = 32'(r) <= 32'(room);
+      end
+    end
+    for (int p = 0; p < K; p++) begin
+      for (int r = 1; r <= W; r++) begin
+        count_ranks[p][r-1] = 32'(r) <= 32'(share_count_i[p]) && 32'(r) <= CounterMax;
+      end
+      matched[p] = |share_hit[p];
+      matched_ranks[p] = '0;
+      for (int e = 0; e < Entries; e++) begin
+        matched_ranks[p] |= room_ranks[e] & {W{share_hit[p][e]}};
+      end
+      new_register[p] = share_valid_i[p] && !matched[p];
+      new_rank[p] = '0;
+      for (int q = 0; q < p; q++) begin
+        new_rank[p] = new_rank[p] + count_t'(new_register[q]);
+      end
+    end
+
+    for (int p = 0; p < K; p++) begin
+      new_fits[p] = 1'b0;
+      for (int m = 0; m < K; m++) begin
+        new_fits[p] |= new_rank[p] == count_t'(m) && enough[m+1];
+      end
+      share_full_o[p] = new_register[p] && !new_fits[p];
+      if (matched[p]) begin
+        share_accept_o[p] = matched_ranks[p] & count_ranks[p];
+      end else begin
+        share_accept_o[p] = count_ranks[p] & {W{new_register[p] && new_fits[p]}};
+      end
+    end
+
+    for (int k = 0; k < K; k++) begin
       rank_count[k]   = '0;
       rank_capture[k] = '0;
-      for (int j = 0; j < W; j++) begin
-        rank_select[k][j] = new_register[j] && alloc_rank[j] == count_t'(k);
-        rank_tag[k] |= entry_tag[j] & {TagBits{rank_select[k][j]}};
-        rank_count[k] |= clip(group_size[j]) & {CounterBits{rank_select[k][j]}};
-        rank_capture[k] |= clip(capture_group_size[j]) & {CounterBits{rank_select[k][j]}};
+      rank_bypass[k]  = 1'b0;
+      for (int p = 0; p < K; p++) begin
+        rank_select[k][p] = new_register[p] && new_rank[p] == count_t'(k);
+        rank_count[k] |= clip(share_count_i[p]) & {CounterBits{rank_select[k][p]}};
+        rank_capture[k] |= count_ranks_of(
+            count_ranks[p] & share_capture_i[p]
+        ) & {CounterBits{rank_select[k][p]}};
+        rank_bypass[k] |= (share_bypass_i[p] != '0) && rank_select[k][p];
       end
       rank_taken[k] = |rank_select[k];
     end
+  end
+
+  always_comb begin
+    for (int k = 0; k < K; k++) begin
+      rank_tag[k] = '0;
+      for (int p = 0; p < K; p++) begin
+        rank_tag[k] |= entry_tag[p] & {TagBits{rank_select[k][p]}};
+      end
+    end
+  end
+
+  // ALLOCATION
+  // A register allocated by the group is matched on its early name, and the entry stores the
+  // final one, which a decline of an older slot can shift. Neither is ever on the list of an
+  // entry, so the names differ only in the stored tag. A new register past the free entries
+  // finds no entry at its rank.
+  logic     [Entries-1:0] alloc;
+  logic     [Entries-1:0] alloc_taken;  // the allocation if the group completes
+  tag_t     [Entries-1:0] alloc_tag;
+  counter_t [Entries-1:0] alloc_count;
+  counter_t [Entries-1:0] alloc_capture;
+  logic     [Entries-1:0] alloc_bypass;
+
+  always_comb begin
     for (int e = 0; e < Entries; e++) begin
       alloc_taken[e]   = 1'b0;
       alloc_tag[e]     = '0;
       alloc_count[e]   = '0;
       alloc_capture[e] = '0;
-      for (int k = 0; k < W; k++) begin
+      alloc_bypass[e]  = 1'b0;
+      for (int k = 0; k < K; k++) begin
         alloc_taken[e] |= free_pick[k][e] && rank_taken[k];
         alloc_tag[e] |= rank_tag[k] & {TagBits{free_pick[k][e]}};
         alloc_count[e] |= rank_count[k] & {CounterBits{free_pick[k][e]}};
         alloc_capture[e] |= rank_capture[k] & {CounterBits{free_pick[k][e]}};
+        alloc_bypass[e] |= rank_bypass[k] && free_pick[k][e];
       end
       alloc[e] = share_apply_i && alloc_taken[e];
     end
@@ -479,47 +442,56 @@ module rmr_share_buffer
 
   // NEXT ENTRY STATE
   // Every source of the cycle is merged into one next value. A restore replaces referenced, and
-  // the match ports add shares or take walk decrements. A trim never meets a restore or a walk.
-  // Shares past the limit are declined in slot order, so the accepted shares of an entry are its
-  // matches clipped to its headroom. Only referenced takes the clipped count. The valid bits
-  // read the raw count, to keep the clip off their path, and do so only for a trim at referenced
-  // one or for walk decrements, where the two counts agree.
-  logic     [      W-1:0][Entries-1:0] share_taken;  // accepted share, if the group completes
-  logic     [Entries-1:0]              lowered;
-  logic     [Entries-1:0]              valid_applied;
-  logic     [Entries-1:0]              valid_kept;
-  counter_t [Entries-1:0]              port_count;
-  counter_t [Entries-1:0]              share_count;
-  counter_t [Entries-1:0]              capture_shares;
+  // the port that names an entry adds its accepted shares or takes its walk decrements. A trim
+  // never meets a restore or a walk. The valid bits read the raw port count, to keep the clip off
+  // their path, and do so only for a trim at referenced one or for walk decrements, where the
+  // two counts agree.
+  logic     [Entries-1:0] valid_applied;
+  logic     [Entries-1:0] valid_kept;
+  counter_t [Entries-1:0] entry_count;
+  counter_t [Entries-1:0] share_count;
+  counter_t [Entries-1:0] capture_shares;
+  logic     [Entries-1:0] share_bypass;
+  counter_t [      K-1:0] capture_kept;  // accepted shares that a snapshot keeps
+
+  // Declines come in the order of the ranks, so the kept shares are the accepted ranks that the
+  // snapshot's mask holds.
+  always_comb begin
+    for (int p = 0; p < K; p++) begin
+      capture_kept[p] = count_ranks_of(matched_ranks[p] & count_ranks[p] & share_capture_i[p]);
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      logic          [W-1:0] lanes;
-      logic          [W-1:0] capture_lanes;
-      counter_t              room;
-      logic                  walked;
-      counter_t              base;
-      counter_t              reference;
-      wide_counter_t         commits;
-      logic                  released;
-      logic                  emptied;
-      logic                  emptied_kept;  // the same if the group does not complete
-      logic                  orphaned;
+      counter_t      room;
+      counter_t      capture_offered;
+      logic          walked;
+      counter_t      base;
+      counter_t      reference;
+      wide_counter_t commits;
+      logic          released;
+      logic          emptied;
+      logic          emptied_kept;  // the same if the group does not complete
+      logic          orphaned;
 
-      room   = ~referenced_q[e];
-      walked = 1'b0;
-      for (int i = 0; i < W; i++) begin
-        share_taken[i][e] = share_hit[i][e] && 32'(request_rank[i]) <= 32'(room);
-        lanes[i] = share_hit[i][e] || (port_hit[i][e] && unshare_valid_i[i]);
-        capture_lanes[i] = share_hit[i][e] && capture_port[i];
-        walked |= port_hit[i][e] && unshare_valid_i[i];
+      room            = ~referenced_q[e];
+      walked          = 1'b0;
+      entry_count[e]  = '0;
+      capture_offered = '0;
+      share_bypass[e] = 1'b0;
+      for (int p = 0; p < K; p++) begin
+        if (share_hit[p][e] || walk_hit[p][e]) begin
+          entry_count[e] |= clip(port_count[p]);
+        end
+        if (share_hit[p][e]) begin
+          capture_offered |= capture_kept[p];
+        end
+        share_bypass[e] |= share_hit[p][e] && (room_ranks[e] & share_bypass_i[p]) != '0;
+        walked |= walk_hit[p][e];
       end
-      port_count[e] = counter_t'(count_ones(lanes));
-      share_count[e] = (port_count[e] > room) ? room : port_count[e];
-      capture_shares[e] = counter_t'(count_ones(capture_lanes));
-      if (capture_shares[e] > room) begin
-        capture_shares[e] = room;
-      end
+      share_count[e]    = (entry_count[e] > room) ? room : entry_count[e];
+      capture_shares[e] = capture_offered;
 
       // The rule tests the base value against the port count rather than their sum, to keep an
       // adder off the path to the valid bits. Shares never take an entry below its committed
@@ -533,16 +505,16 @@ module rmr_share_buffer
         reference = referenced_q[e] - counter_t'(1) + (share_apply_i ? share_count[e] : '0);
         commits   = wide_counter_t'(committed_q[e]) + wide_counter_t'(commit_count[e])
             - wide_counter_t'(1);
-        emptied = referenced_q[e] == counter_t'(1) && port_count[e] == '0;
+        emptied = referenced_q[e] == counter_t'(1) && entry_count[e] == '0;
         emptied_kept = referenced_q[e] == counter_t'(1);
         orphaned = 1'b0;
       end else begin
-        reference = walking ? base - port_count[e] : share_apply_i ? base + share_count[e] : base;
+        reference = walking ? base - entry_count[e] : share_apply_i ? base + share_count[e] : base;
         commits   = wide_counter_t'(committed_q[e]) + wide_counter_t'(commit_count[e]);
         if (walking) begin
-          emptied = port_count[e] == base && commits == '0;
+          emptied = entry_count[e] == base && commits == '0;
           emptied_kept = emptied;
-          orphaned = !released && 32'(commits) + 32'(port_count[e]) > 32'(base);
+          orphaned = !released && 32'(commits) + 32'(entry_count[e]) > 32'(base);
         end else begin
           emptied = base == '0 && commits == '0;
           emptied_kept = emptied;
@@ -556,10 +528,6 @@ module rmr_share_buffer
       valid_d[e] = share_apply_i ? valid_applied[e] : valid_kept[e];
       zombie_d[e] = (zombie_q[e] && !(zombie_taken_i && zombie_first[e]))
           || (valid_q[e] && orphaned);
-
-      // At most W decrements never bring a counter at the limit back to it.
-      lowered[e] = valid_q[e] && referenced_q[e] == counter_t'(CounterMax)
-          && (walked || trim_select[e] || (restore_i && restored[e] != counter_t'(CounterMax)));
 
       if (alloc[e]) begin
         referenced_d[e] = alloc_count[e];
@@ -578,11 +546,11 @@ module rmr_share_buffer
     end
   end
 
-  assign hint_clear_o = |lowered;
-
   // SNAPSHOT CONTENT
   // A snapshot holds the state just after its branch, so the shares of younger slots of the
-  // group are left out. An entry that only younger slots allocate is not held at all.
+  // group are left out. Declines come in slot order, so the shares a snapshot keeps are the
+  // accepted ones up to the port's capture count. An entry that only younger slots allocate is
+  // not held at all.
   logic     [Entries-1:0] capture_valid;
   counter_t [Entries-1:0] capture_count;
 
@@ -641,34 +609,13 @@ module rmr_share_buffer
 
   // BYPASS BITS
   // Set by an applied bypass share, the allocation included, and cleared with the valid bit.
+  // The bypass is the first share of its port, so it is accepted whenever the port's is.
   if (Cfg.MemByp) begin : gen_bypass
     logic [Entries-1:0] bypass_q;
     logic [Entries-1:0] bypass_d;
-    logic [      W-1:0] group_bypass;  // [j]: an accepted share of new register j bypasses
-    logic [      W-1:0] rank_bypass;
-    logic [Entries-1:0] alloc_bypass;
-    logic [Entries-1:0] share_bypass;
 
     always_comb begin
-      for (int j = 0; j < W; j++) begin
-        group_bypass[j] = 1'b0;
-        for (int k = 0; k < W; k++) begin
-          group_bypass[j] |= (k == j || same_register[k][j]) && share_valid_i[k]
-              && share_bypass_i[k] && !saturated[k];
-        end
-      end
-      for (int k = 0; k < W; k++) begin
-        rank_bypass[k] = |(rank_select[k] & group_bypass);
-      end
       for (int e = 0; e < Entries; e++) begin
-        alloc_bypass[e] = 1'b0;
-        for (int k = 0; k < W; k++) begin
-          alloc_bypass[e] |= free_pick[k][e] && rank_bypass[k];
-        end
-        share_bypass[e] = 1'b0;
-        for (int i = 0; i < W; i++) begin
-          share_bypass[e] |= share_taken[i][e] && share_bypass_i[i];
-        end
         if (!share_apply_i) begin
           bypass_d[e] = valid_kept[e] && bypass_q[e];
         end else if (alloc_taken[e]) begin
@@ -692,13 +639,10 @@ module rmr_share_buffer
     logic unused_bypass;
 
     assign entry_bypass  = '0;
-    assign unused_bypass = ^share_bypass_i;
+    assign unused_bypass = ^{share_bypass_i, alloc_bypass, share_bypass};
   end
 
-  // ENTRY COUNTS
-  // Both come from the registered bits alone, so no share, decline or apply of the cycle reaches
-  // the pre-decline in R1.
-  assign free_entries_o = ShareCountBits'($countones(free_start));
+  // ENTRIES IN USE
   assign used_o = ShareCountBits'($countones(valid_q | zombie_q));
 
   // REGISTERS
@@ -737,11 +681,19 @@ module rmr_share_buffer
     !(|share_valid_i) || (!walking && !restore_i))
   else $error("share requests meet a restore or walk decrements");
 
+  logic [K-1:0] bypass_ports;
+
+  always_comb begin
+    for (int p = 0; p < K; p++) begin
+      bypass_ports[p] = share_bypass_i[p] != '0;
+    end
+  end
+
   a_bypass_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       share_bypass_i
-  ) && (share_bypass_i & ~share_valid_i) == '0)
-  else $error("bypass flag on more than one share or on no share");
+  ) && (bypass_ports & ~share_valid_i) == '0)
+  else $error("bypass rank on more than one share or on no port");
 
   a_restore_apart_from_walk :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(restore_i && walking))
@@ -772,32 +724,37 @@ module rmr_share_buffer
   // Compare arrays and checks that only the assertions read
   logic [Entries-1:0]              snap_held;
   logic [Entries-1:0]              named_by_share;
-  logic [      W-1:0][Entries-1:0] zombie_match;
+  logic [      K-1:0][Entries-1:0] zombie_match;
   logic [      W-1:0][Entries-1:0] commit_zombie_match;
   logic [Entries-1:0]              retire_tag_match;
   logic                            tag_clash;
+  logic                            port_clash;
   logic                            walk_underflow;
   logic [Entries-1:0]              retired_wrap;
 
   always_comb begin
     tag_clash      = 1'b0;
+    port_clash     = 1'b0;
     walk_underflow = 1'b0;
     for (int e = 0; e < Entries; e++) begin
-      logic   [W-1:0] walk_lanes;
-      count_t         walk_count;
+      int walk_count;
+      walk_count   = 0;
       snap_held[e] = 1'b0;
       for (int s = 0; s < Snapshots; s++) begin
         snap_held[e] |= snap_valid_q[s][e];
       end
       named_by_share[e] = 1'b0;
-      for (int i = 0; i < W; i++) begin
-        named_by_share[e] |= share_hit[i][e];
-        zombie_match[i][e] = zombie_q[e] && tag_q[e] == share_tag[i];
-        commit_zombie_match[i][e] = zombie_q[e] && tag_q[e] == commit_tag[i];
-        walk_lanes[i] = port_hit[i][e] && unshare_valid_i[i];
+      for (int p = 0; p < K; p++) begin
+        named_by_share[e] |= share_hit[p][e];
+        zombie_match[p][e] = zombie_q[e] && tag_q[e] == share_tag[p];
+        if (walk_hit[p][e]) begin
+          walk_count += 32'(unshare_count_i[p]);
+        end
       end
-      walk_count = count_ones(walk_lanes);
-      walk_underflow |= 32'(walk_count) > 32'(restore_i ? restored[e] : referenced_q[e]);
+      for (int l = 0; l < W; l++) begin
+        commit_zombie_match[l][e] = zombie_q[e] && tag_q[e] == commit_tag[l];
+      end
+      walk_underflow |= walk_count > 32'(restore_i ? restored[e] : referenced_q[e]);
       retire_tag_match[e] = tag_q[e] == {retire_fp_i, retire_preg_i};
       retired_wrap[e] = Cfg.MemByp && valid_q[e] && !alloc[e]
           && (32'(retired_q[e]) + 32'(retire_hit[e]) < 32'(trim_select[e] && retired_q[e] != '0)
@@ -806,6 +763,14 @@ module rmr_share_buffer
       for (int f = e + 1; f < Entries; f++) begin
         tag_clash |= (valid_q[e] || zombie_q[e]) && (valid_q[f] || zombie_q[f])
             && tag_q[e] == tag_q[f];
+      end
+    end
+    for (int p = 0; p < K; p++) begin
+      for (int q = 0; q < p; q++) begin
+        port_clash |= share_valid_i[p] && share_valid_i[q] && !share_new_i[p] && !share_new_i[q]
+            && share_tag[p] == share_tag[q];
+        port_clash |= unshare_valid_i[p] && unshare_valid_i[q]
+            && {unshare_fp_i[p], unshare_preg_i[p]} == {unshare_fp_i[q], unshare_preg_i[q]};
       end
     end
   end
@@ -826,31 +791,24 @@ module rmr_share_buffer
     end
   end
 
-  // Applied shares are counted again from the decline outputs, per entry: those that name it,
-  // or those of its register where the group allocates it, found by the early name.
+  // The shares applied to each entry are counted again from the accepted counts at the ports:
+  // that of the port that names the entry, or of the port whose new register it takes.
   logic apply_miscount;
 
   always_comb begin
     apply_miscount = 1'b0;
     for (int e = 0; e < Entries; e++) begin
-      logic [W-1:0] accepted;
-      logic [W-1:0] taken;
-      tag_t         group_tag;
-      group_tag = '0;
-      for (int k = 0; k < W; k++) begin
-        for (int j = 0; j < W; j++) begin
-          group_tag |= share_tag[j] & {TagBits{free_pick[k][e] && rank_select[k][j]}};
+      int expected;
+      expected = 0;
+      for (int p = 0; p < K; p++) begin
+        if (alloc[e] ? (new_register[p] && free_pick[new_rank[p]][e]) : share_hit[p][e]) begin
+          expected += $countones(share_accept_o[p]);
         end
       end
-      for (int i = 0; i < W; i++) begin
-        accepted[i] = share_valid_i[i] && !share_decline_o[i]
-            && (alloc[e] ? share_tag[i] == group_tag : share_hit[i][e]);
-        taken[i] = share_taken[i][e];
-      end
       if (alloc[e]) begin
-        apply_miscount |= 32'(count_ones(accepted)) != 32'(alloc_count[e]);
-      end else begin
-        apply_miscount |= accepted != taken || 32'(count_ones(accepted)) != 32'(share_count[e]);
+        apply_miscount |= expected != 32'(alloc_count[e]);
+      end else if (valid_q[e]) begin
+        apply_miscount |= expected != 32'(share_count[e]);
       end
     end
   end
@@ -875,8 +833,7 @@ module rmr_share_buffer
     else $error("entry %0d is both valid and a zombie", e);
 
     a_commit_not_freeing_shared :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !commit_free[e] || !(|named_by_share[e]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_free[e] || !named_by_share[e])
     else $error("commit frees entry %0d while a share names it", e);
 
     a_bypass_on_valid :
@@ -894,25 +851,39 @@ module rmr_share_buffer
     else $error("entry %0d changed its tag while a snapshot holds it", e);
   end
 
-  for (genvar i = 0; i < W; i++) begin : gen_port_checks
+  for (genvar p = 0; p < K; p++) begin : gen_port_checks
     a_share_no_zombie :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !share_valid_i[i] || !(|zombie_match[i]))
-    else $error("share port %0d names a zombie", i);
+      !share_valid_i[p] || !(|zombie_match[p]))
+    else $error("share port %0d names a zombie", p);
+
+    a_accept_ranks :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (share_accept_o[p] & (share_accept_o[p] + 1'b1)) == '0)
+    else $error("share port %0d accepts ranks that are not the lowest ones", p);
+
+    a_share_counts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !share_valid_i[p] || (share_count_i[p] != '0
+          && ((share_capture_i[p] | share_bypass_i[p]) & ~count_ranks[p]) == '0))
+    else $error("share port %0d offers no share, or masks a rank it does not offer", p);
 
     a_unshare_matched :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !unshare_valid_i[i] || |port_hit[i])
-    else $error("walk port %0d names no valid entry", i);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !unshare_valid_i[p] || (|port_hit[p] && unshare_count_i[p] != '0))
+    else $error("walk port %0d names no valid entry or takes nothing", p);
+  end
 
+  for (genvar l = 0; l < W; l++) begin : gen_lane_checks
     a_commit_no_zombie :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !commit_valid_i[i] || !(|commit_zombie_match[i]))
-    else $error("commit lane %0d names a zombie", i);
+      !commit_valid_i[l] || !(|commit_zombie_match[l]))
+    else $error("commit lane %0d names a zombie", l);
 
     a_commit_single_release :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !commit_valid_i[i] || |commit_hit[i] || commit_youngest[i])
-    else $error("commit lanes release register %0d twice", commit_preg_i[i]);
+      !commit_valid_i[l] || |commit_hit[l] || commit_youngest[l])
+    else $error("commit lanes release register %0d twice", commit_preg_i[l]);
   end
 
   a_retire_no_zombie :
@@ -922,7 +893,11 @@ module rmr_share_buffer
 
   a_applied_shares_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !share_apply_i || !apply_miscount)
-  else $error("applied shares differ from the offers not declined");
+  else $error("applied shares differ from the accepted counts of the ports");
+
+  a_ports_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !port_clash)
+  else $error("two ports name one register");
 
   a_unique_tags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !tag_clash)
