@@ -18,6 +18,7 @@ module rmr_recovery_env
   localparam int RowBits = int'(rmr_row_bits(Cfg));
   localparam int SlotBits = int'(rmr_slot_bits(Cfg));
   localparam int CountBits = int'(rmr_count_bits(Cfg));
+  localparam int K = int'(rmr_share_ports(Cfg));
   localparam int SnapBits = int'(rmr_snap_bits(Cfg));
   localparam int RowCountBits = int'(rmr_row_count_bits(Cfg));
   localparam int IntArch = int'(Cfg.IntArchRegs);
@@ -97,14 +98,17 @@ module rmr_recovery_env
   logic         [     RowBits-1:0]                cut_row;
   logic         [   CountBits-1:0]                cut_len;
   logic                                           walk_cycle;
-  logic         [           W-1:0]                unshare_valid;
-  logic         [     RowBits-1:0]                walk_row_next_unused;
-  logic         [           W-1:0]                unshare_fp;
-  logic         [           W-1:0][ PregBits-1:0] unshare_preg;
+  logic         [           K-1:0]                unshare_valid;
+  logic         [     RowBits-1:0]                walk_row_next;
+  log_entry_t   [           W-1:0]                walk_entry_next;
+  logic         [           K-1:0]                unshare_fp;
+  logic         [           K-1:0][ PregBits-1:0] unshare_preg;
+  logic         [           K-1:0][CountBits-1:0] unshare_count;
 
   log_entry_t   [           R-1:0][        W-1:0] log_mem;
 
   assign walk_entry = (int'(walk_row) < R) ? log_mem[walk_row] : '0;
+  assign walk_entry_next = (int'(walk_row_next) < R) ? log_mem[walk_row_next] : '0;
 
   rmr_recovery #(
       .Cfg          (Cfg),
@@ -112,49 +116,51 @@ module rmr_recovery_env
       .flush_req_t  (flush_req_t),
       .log_entry_t  (log_entry_t)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .resolve_valid_i(resolve_valid),
-      .resolve_ready_o(resolve_ready),
-      .resolve_req_i  (resolve_req),
-      .flush_valid_i  (flush_valid),
-      .flush_ready_o  (flush_ready),
-      .flush_req_i    (flush_req),
-      .mismatch_o     (mismatch),
-      .tail_row_i     (tail_row),
-      .rows_used_i    (rows_used),
-      .commit_row_i   (commit_row),
-      .commit_slot_i  (commit_slot),
-      .commit_busy_i  (commit_busy),
-      .snap_free_o    (snap_free),
-      .snap_capture_i (snap_capture),
-      .snap_id_i      (snap_id),
-      .snap_row_i     (snap_row),
-      .snap_slot_i    (snap_slot),
-      .walk_row_o     (walk_row),
-      .walk_entry_i   (walk_entry),
-      .row_len_i      (row_len),
-      .row_share_i    (row_share),
-      .kill_o         (kill),
-      .busy_o         (busy),
-      .busy_next_o    (busy_next),
-      .restore_o      (restore),
-      .restore_id_o   (restore_id),
-      .undo_valid_o   (undo_valid),
-      .undo_fp_o      (undo_fp),
-      .undo_arch_o    (undo_arch),
-      .undo_preg_o    (undo_preg),
-      .int_return_o   (int_return),
-      .fp_return_o    (fp_return),
-      .walk_row_next_o(walk_row_next_unused),
-      .unshare_valid_o(unshare_valid),
-      .unshare_fp_o   (unshare_fp),
-      .unshare_preg_o (unshare_preg),
-      .copy_o         (copy),
-      .cut_o          (cut),
-      .cut_row_o      (cut_row),
-      .cut_len_o      (cut_len),
-      .walk_cycle_o   (walk_cycle)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .resolve_valid_i  (resolve_valid),
+      .resolve_ready_o  (resolve_ready),
+      .resolve_req_i    (resolve_req),
+      .flush_valid_i    (flush_valid),
+      .flush_ready_o    (flush_ready),
+      .flush_req_i      (flush_req),
+      .mismatch_o       (mismatch),
+      .tail_row_i       (tail_row),
+      .rows_used_i      (rows_used),
+      .commit_row_i     (commit_row),
+      .commit_slot_i    (commit_slot),
+      .commit_busy_i    (commit_busy),
+      .snap_free_o      (snap_free),
+      .snap_capture_i   (snap_capture),
+      .snap_id_i        (snap_id),
+      .snap_row_i       (snap_row),
+      .snap_slot_i      (snap_slot),
+      .walk_row_o       (walk_row),
+      .walk_entry_i     (walk_entry),
+      .walk_entry_next_i(walk_entry_next),
+      .row_len_i        (row_len),
+      .row_share_i      (row_share),
+      .kill_o           (kill),
+      .busy_o           (busy),
+      .busy_next_o      (busy_next),
+      .restore_o        (restore),
+      .restore_id_o     (restore_id),
+      .undo_valid_o     (undo_valid),
+      .undo_fp_o        (undo_fp),
+      .undo_arch_o      (undo_arch),
+      .undo_preg_o      (undo_preg),
+      .int_return_o     (int_return),
+      .fp_return_o      (fp_return),
+      .walk_row_next_o  (walk_row_next),
+      .unshare_valid_o  (unshare_valid),
+      .unshare_fp_o     (unshare_fp),
+      .unshare_preg_o   (unshare_preg),
+      .unshare_count_o  (unshare_count),
+      .copy_o           (copy),
+      .cut_o            (cut),
+      .cut_row_o        (cut_row),
+      .cut_len_o        (cut_len),
+      .walk_cycle_o     (walk_cycle)
   );
 
   initial begin
@@ -362,6 +368,8 @@ module rmr_recovery_env
   int s_undo_preg[W];
   int s_int_return;
   int s_fp_return;
+  bit x_unshare[W];  // the squashed shares that the ports were checked to carry
+  int row_shared[$];  // registers that the row being renamed shares, class above number
   bit [W-1:0] s_unshare_valid;
   bit [W-1:0] s_unshare_fp;
   int s_unshare_preg[W];
@@ -811,19 +819,60 @@ module rmr_recovery_env
       check(int'(walk_row) == e_walk_row, $sformatf(
             "share walk of row %0d, expected %0d", walk_row, e_walk_row));
     end
-    for (int i = 0; i < W; i++) begin
-      check(unshare_valid[i] == e_unshare[i], $sformatf(
-            "unshare_valid_o[%0d] %0d in row %0d, expected %0d",
-            i,
-            unshare_valid[i],
-            walk_row,
-            e_unshare[i]
+    // The squashed shares of the row go out once per register, each with its count, on
+    // distinct ports.
+    begin
+      int expect_tag  [$];
+      int expect_count[$];
+      int taken;
+      for (int i = 0; i < W; i++) begin
+        x_unshare[i] = e_unshare[i];
+        if (e_unshare[i]) begin
+          int tag;
+          int found;
+          tag   = (int'(log_mem[e_walk_row][i].rd_fp) << PregBits) | int'(log_mem[e_walk_row][i].new_preg);
+          found = -1;
+          foreach (expect_tag[k]) if (expect_tag[k] == tag) found = k;
+          if (found < 0) begin
+            expect_tag.push_back(tag);
+            expect_count.push_back(1);
+          end else begin
+            expect_count[found]++;
+          end
+        end
+      end
+      check(expect_tag.size() <= K, $sformatf(
+            "row %0d squashes shares of %0d registers, more than the %0d ports",
+            e_walk_row,
+            expect_tag.size(),
+            K
             ));
-      if (e_unshare[i] && int'(walk_row) == e_walk_row) begin
-        check(
-            unshare_fp[i] == log_mem[e_walk_row][i].rd_fp
-                && unshare_preg[i] == log_mem[e_walk_row][i].new_preg,
-            $sformatf("unshare of slot %0d carries the wrong register", i));
+      taken = 0;
+      for (int p = 0; p < K; p++) begin
+        if (unshare_valid[p]) begin
+          int tag;
+          int found;
+          tag   = (int'(unshare_fp[p]) << PregBits) | int'(unshare_preg[p]);
+          found = -1;
+          foreach (expect_tag[k]) if (expect_tag[k] == tag) found = k;
+          check(found >= 0 && expect_count[found] == int'(unshare_count[p]), $sformatf(
+                "unshare port %0d names %s p%0d with count %0d in row %0d, which the row does not squash so",
+                p,
+                unshare_fp[p] ? "FP" : "integer",
+                unshare_preg[p],
+                unshare_count[p],
+                walk_row
+                ));
+          if (found >= 0) expect_count[found] = -1;
+          taken++;
+        end
+      end
+      check(taken == expect_tag.size(), $sformatf(
+            "%0d unshare ports in row %0d, expected %0d", taken, walk_row, expect_tag.size()));
+      for (int i = 0; i < W; i++) begin
+        s_unshare_valid[i] = x_unshare[i];
+        s_unshare_fp[i]    = log_mem[e_walk_row][i].rd_fp;
+        s_unshare_preg[i]  = int'(log_mem[e_walk_row][i].new_preg);
       end
     end
     check(int'(int_return) == e_int_return && int'(fp_return) == e_fp_return, $sformatf(
@@ -856,10 +905,7 @@ module rmr_recovery_env
       s_undo_preg[i] = int'(undo_preg[i]);
     end
     s_int_return = int'(int_return);
-    s_fp_return  = int'(fp_return);
-    s_unshare_valid = unshare_valid;
-    s_unshare_fp    = unshare_fp;
-    for (int i = 0; i < W; i++) s_unshare_preg[i] = int'(unshare_preg[i]);
+    s_fp_return = int'(fp_return);
     s_state = m_state;
 
     if (!rst_n) begin
@@ -893,7 +939,7 @@ module rmr_recovery_env
     if (cut) last_cut = int'(cyc);
     if (s_state == MShareWalk) share_walked.push_back(int'(walk_row));
     for (int i = 0; i < W; i++) begin
-      if (unshare_valid[i]) begin
+      if (x_unshare[i]) begin
         unshared.push_back(int'(walk_row) * W + i);
         st_unshares++;
       end
@@ -1001,6 +1047,7 @@ module rmr_recovery_env
   function automatic void rename_group();
     int row;
     row = log_tail;
+    row_shared.delete();
     check(log_used < R, "rename with every row in flight");
     row_share[row] = Sharing ? 1'b0 : 1'(rnd(2));
     for (int i = 0; i < W; i++) begin
@@ -1023,10 +1070,23 @@ module rmr_recovery_env
           check(map_spec[u.fp][u.rd] == u.old_preg, "rename map out of step with the expected map");
           u.new_preg = u.alloc ? preg_of(u.fp, head_dut[u.fp]) : 0;
 
-          // An eliminated move shares its source's register, unless that is p0.
+          // An eliminated move shares its source's register, unless that is p0. A row holds
+          // shares of at most K registers, as the rename ports allow, so a move to another
+          // register past them is renamed as an ordinary µop.
           if (pl_slot[i].move) begin
-            u.new_preg = map_dut[u.fp][pl_slot[i].src];
-            u.share    = u.fp || u.new_preg != 0;
+            int source;
+            bit known;
+            source = map_dut[u.fp][pl_slot[i].src];
+            known  = 1'b0;
+            foreach (row_shared[k]) known |= row_shared[k] == ((int'(u.fp) << PregBits) | source);
+            if ((u.fp || source != 0) && !known && row_shared.size() >= K) begin
+              u.alloc    = 1'b1;
+              u.new_preg = preg_of(u.fp, head_dut[u.fp]);
+            end else begin
+              u.new_preg = source;
+              u.share    = u.fp || u.new_preg != 0;
+              if (u.share && !known) row_shared.push_back((int'(u.fp) << PregBits) | source);
+            end
           end
           if (u.share) begin
             refs_dut[u.fp][u.new_preg]++;

@@ -79,81 +79,95 @@ module rmr_share_buffer_tb;
     localparam bit Zombies = Cfg.MemByp;
     localparam bit Directed = (g == 0);
 
+    localparam int K = int'(rmr_share_ports(Cfg));
+    localparam int CountBits = int'(rmr_count_bits(Cfg));
+
+    // SHARE REQUESTS
+    // The stimulus offers shares slot by slot, as the pipeline sees them. They are grouped by
+    // register into ports below, and the model works on the requests.
+    logic [             W-1:0]                req_valid;
+    logic [             W-1:0]                req_fp;
+    logic [             W-1:0][ PregBits-1:0] req_preg;
+    logic [             W-1:0]                req_new;
+    logic [             W-1:0][ PregBits-1:0] req_tag;
+    logic [             W-1:0]                req_bypass;
+    logic [             W-1:0]                req_cut;  // root without a port, never offered
+    int                                       req_port                                       [W];
+
     // DUT
-    logic [             W-1:0]               share_valid;
-    logic [             W-1:0]               share_fp;
-    logic [             W-1:0][PregBits-1:0] share_preg;
-    logic [             W-1:0]               share_new;
-    logic [             W-1:0][PregBits-1:0] share_tag;
-    logic [             W-1:0]               share_bypass;
-    logic [             W-1:0]               share_decline;
-    logic [             W-1:0]               share_saturated;
-    logic [             W-1:0]               share_limit;
-    logic                                    share_apply;
-    logic [             W-1:0]               unshare_valid;
-    logic [             W-1:0]               unshare_fp;
-    logic [             W-1:0][PregBits-1:0] unshare_preg;
-    logic [             W-1:0]               commit_valid;
-    logic [             W-1:0]               commit_fp;
-    logic [             W-1:0][PregBits-1:0] commit_preg;
-    logic [             W-1:0]               commit_release;
-    logic                                    retire_valid;
-    logic                                    retire_fp;
-    logic [      PregBits-1:0]               retire_preg;
-    logic                                    zombie_valid;
-    logic                                    zombie_fp;
-    logic [      PregBits-1:0]               zombie_preg;
-    logic                                    zombie_taken;
-    logic                                    snap_capture;
-    logic [      SnapBits-1:0]               snap_id;
-    logic [      SlotBits-1:0]               snap_slot;
-    logic                                    restore;
-    logic [      SnapBits-1:0]               restore_id;
-    logic                                    recovering;
-    logic                                    hint_clear;
-    logic [ShareCountBits-1:0]               free_entries;
-    logic [ShareCountBits-1:0]               used_count;
-    logic                                    trim;
+    logic [             K-1:0]                share_valid;
+    logic [             K-1:0]                share_fp;
+    logic [             K-1:0][ PregBits-1:0] share_preg;
+    logic [             K-1:0]                share_new;
+    logic [             K-1:0][ PregBits-1:0] share_tag;
+    logic [             K-1:0][CountBits-1:0] share_count;
+    logic [             K-1:0][        W-1:0] share_capture;
+    logic [             K-1:0][        W-1:0] share_bypass;
+    logic [             K-1:0][        W-1:0] share_accept;
+    logic [             K-1:0]                share_full;
+    logic                                     share_apply;
+    logic [             K-1:0]                unshare_valid;
+    logic [             K-1:0]                unshare_fp;
+    logic [             K-1:0][ PregBits-1:0] unshare_preg;
+    logic [             K-1:0][CountBits-1:0] unshare_count;
+    logic [             W-1:0]                commit_valid;
+    logic [             W-1:0]                commit_fp;
+    logic [             W-1:0][ PregBits-1:0] commit_preg;
+    logic [             W-1:0]                commit_release;
+    logic                                     retire_valid;
+    logic                                     retire_fp;
+    logic [      PregBits-1:0]                retire_preg;
+    logic                                     zombie_valid;
+    logic                                     zombie_fp;
+    logic [      PregBits-1:0]                zombie_preg;
+    logic                                     zombie_taken;
+    logic                                     snap_capture;
+    logic [      SnapBits-1:0]                snap_id;
+    logic [      SlotBits-1:0]                snap_slot;
+    logic                                     restore;
+    logic [      SnapBits-1:0]                restore_id;
+    logic                                     recovering;
+    logic [ShareCountBits-1:0]                used_count;
+    logic                                     trim;
 
     rmr_share_buffer #(
         .Cfg(Cfg)
     ) u_dut (
-        .clk_i            (clk),
-        .rst_ni           (rst_n),
-        .share_valid_i    (share_valid),
-        .share_fp_i       (share_fp),
-        .share_preg_i     (share_preg),
-        .share_new_i      (share_new),
-        .share_tag_i      (share_tag),
-        .share_bypass_i   (share_bypass),
-        .share_decline_o  (share_decline),
-        .share_saturated_o(share_saturated),
-        .share_limit_o    (share_limit),
-        .share_apply_i    (share_apply),
-        .unshare_valid_i  (unshare_valid),
-        .unshare_fp_i     (unshare_fp),
-        .unshare_preg_i   (unshare_preg),
-        .commit_valid_i   (commit_valid),
-        .commit_fp_i      (commit_fp),
-        .commit_preg_i    (commit_preg),
-        .commit_release_o (commit_release),
-        .retire_valid_i   (retire_valid),
-        .retire_fp_i      (retire_fp),
-        .retire_preg_i    (retire_preg),
-        .zombie_valid_o   (zombie_valid),
-        .zombie_fp_o      (zombie_fp),
-        .zombie_preg_o    (zombie_preg),
-        .zombie_taken_i   (zombie_taken),
-        .snap_capture_i   (snap_capture),
-        .snap_id_i        (snap_id),
-        .snap_slot_i      (snap_slot),
-        .restore_i        (restore),
-        .restore_id_i     (restore_id),
-        .recovering_i     (recovering),
-        .hint_clear_o     (hint_clear),
-        .free_entries_o   (free_entries),
-        .used_o           (used_count),
-        .trim_o           (trim)
+        .clk_i           (clk),
+        .rst_ni          (rst_n),
+        .share_valid_i   (share_valid),
+        .share_fp_i      (share_fp),
+        .share_preg_i    (share_preg),
+        .share_new_i     (share_new),
+        .share_tag_i     (share_tag),
+        .share_count_i   (share_count),
+        .share_capture_i (share_capture),
+        .share_bypass_i  (share_bypass),
+        .share_accept_o  (share_accept),
+        .share_full_o    (share_full),
+        .share_apply_i   (share_apply),
+        .unshare_valid_i (unshare_valid),
+        .unshare_fp_i    (unshare_fp),
+        .unshare_preg_i  (unshare_preg),
+        .unshare_count_i (unshare_count),
+        .commit_valid_i  (commit_valid),
+        .commit_fp_i     (commit_fp),
+        .commit_preg_i   (commit_preg),
+        .commit_release_o(commit_release),
+        .retire_valid_i  (retire_valid),
+        .retire_fp_i     (retire_fp),
+        .retire_preg_i   (retire_preg),
+        .zombie_valid_o  (zombie_valid),
+        .zombie_fp_o     (zombie_fp),
+        .zombie_preg_o   (zombie_preg),
+        .zombie_taken_i  (zombie_taken),
+        .snap_capture_i  (snap_capture),
+        .snap_id_i       (snap_id),
+        .restore_i       (restore),
+        .restore_id_i    (restore_id),
+        .recovering_i    (recovering),
+        .used_o          (used_count),
+        .trim_o          (trim)
     );
 
     // Entry state of the DUT
@@ -212,8 +226,6 @@ module rmr_share_buffer_tb;
     bit x_release[W];
     bit x_trim;
     bit x_trimmed[Entries];
-    bit x_limit[W];
-    bit x_hint_clear;
     int x_zombie_entry;
 
     // Facts of the cycle, for coverage
@@ -260,7 +272,7 @@ module rmr_share_buffer_tb;
     int trim_frees;
     int trim_skips;
     int bias_wraps;
-    int hint_clears;
+    int port_cuts;  // requests of a root past the ports
     int zombies_taken;
     int full_cycles;
     int releases;
@@ -335,13 +347,14 @@ module rmr_share_buffer_tb;
       int alloc_port[$];
       int free_list[$];
       int walk_count[Entries];
-      int share_count[Entries];
+      int entry_shares[Entries];
       int young_count[Entries];  // shares of slots younger than the snapshot slot
       int commit_count[Entries];
       bit commit_freed[Entries];
       bit named[Entries];
       bit trim_allowed;
 
+      form_ports();
       for (int e = 0; e < Entries; e++) begin
         n_valid[e] = m_valid[e];
         n_zombie[e] = m_zombie[e];
@@ -352,7 +365,7 @@ module rmr_share_buffer_tb;
         n_bias[e] = m_bias[e];
         n_bypass[e] = m_bypass[e];
         walk_count[e] = 0;
-        share_count[e] = 0;
+        entry_shares[e] = 0;
         young_count[e] = 0;
         commit_count[e] = 0;
         commit_freed[e] = 1'b0;
@@ -372,29 +385,27 @@ module rmr_share_buffer_tb;
       for (int i = 0; i < W; i++) begin
         x_decline[i] = 1'b0;
         x_saturated[i] = 1'b0;
-        x_limit[i] = 1'b0;
         order[i] = 0;
-        if (share_valid[i]) begin
+        if (req_valid[i]) begin
           int tag;
           int first;
           int rank;
           int entry;
           bit full;
           bit saturated;
-          tag   = tag_of(share_fp[i], share_preg[i]);
+          tag   = tag_of(req_fp[i], req_preg[i]);
           first = i;
           rank  = 1;
           for (int j = 0; j < i; j++) begin
-            if (share_valid[j] && tag_of(share_fp[j], share_preg[j]) == tag) begin
+            if (req_valid[j] && tag_of(req_fp[j], req_preg[j]) == tag) begin
               if (first == i) first = j;
               rank++;
             end
           end
-          entry = share_new[i] ? -1 : find_live(tag);
+          entry = req_new[i] ? -1 : find_live(tag);
           full  = 1'b0;
           if (entry >= 0) begin
             saturated = m_ref[entry] + rank > Limit;
-            x_limit[i] = m_ref[entry] == Limit;
             named[entry] = 1'b1;
           end else begin
             if (first == i) begin
@@ -411,9 +422,9 @@ module rmr_share_buffer_tb;
           if (share_apply && !x_decline[i]) begin
             f_accepted++;
             if (entry >= 0) begin
-              share_count[entry]++;
+              entry_shares[entry]++;
               if (i > int'(snap_slot)) young_count[entry]++;
-              if (share_bypass[i]) begin
+              if (req_bypass[i]) begin
                 n_bypass[entry]  = 1'b1;
                 f_bypass_applied = 1'b1;
               end
@@ -424,12 +435,12 @@ module rmr_share_buffer_tb;
       end
 
       // Walk decrements
-      for (int i = 0; i < W; i++) begin
-        if (unshare_valid[i]) begin
+      for (int p = 0; p < K; p++) begin
+        if (unshare_valid[p]) begin
           int entry;
-          entry = find_live(tag_of(unshare_fp[i], unshare_preg[i]));
+          entry = find_live(tag_of(unshare_fp[p], unshare_preg[p]));
           if (entry >= 0) begin
-            walk_count[entry]++;
+            walk_count[entry] += int'(unshare_count[p]);
             named[entry] = 1'b1;
           end
         end
@@ -487,7 +498,6 @@ module rmr_share_buffer_tb;
       end
 
       // Counters and the restore and walk rule
-      x_hint_clear = 1'b0;
       for (int e = 0; e < Entries; e++) begin
         if (m_valid[e]) begin
           int r;
@@ -498,16 +508,13 @@ module rmr_share_buffer_tb;
           if (restore) begin
             r = m_snap_valid[restore_id][e] ? wrap(m_snap_stored[restore_id][e] - m_bias[e]) : 0;
           end
-          r = r - walk_count[e] + share_count[e] - int'(trimmed);
+          r = r - walk_count[e] + entry_shares[e] - int'(trimmed);
           c = m_com[e] + commit_count[e] - int'(trimmed);
           // Retired never goes below zero; only an entry no bypass shared trims at zero.
           if (trimmed && Zombies && m_ret[e] >= 1) n_ret[e] = n_ret[e] - 1;
           n_bias[e] = wrap(m_bias[e] + int'(trimmed));
-          if (m_ref[e] == Limit && r != Limit && (restore || walk_count[e] > 0 || trimmed)) begin
-            x_hint_clear = 1'b1;
-          end
-          n_ref[e] = wrap(r);
-          n_com[e] = c;
+          n_ref[e]  = wrap(r);
+          n_com[e]  = c;
           if (commit_freed[e]) begin
             n_valid[e] = 1'b0;
           end else if (r == 0 && c == 0) begin
@@ -535,14 +542,14 @@ module rmr_share_buffer_tb;
           size = 0;
           n_bypass[entry] = 1'b0;
           for (int j = port; j < W; j++) begin
-            if (share_valid[j] && !x_decline[j] && tag_of(
-                    share_fp[j], share_preg[j]
+            if (req_valid[j] && !x_decline[j] && tag_of(
+                    req_fp[j], req_preg[j]
                 ) == tag_of(
-                    share_fp[port], share_preg[port]
+                    req_fp[port], req_preg[port]
                 )) begin
               size++;
               if (j > int'(snap_slot)) young_count[entry]++;
-              if (share_bypass[j]) begin
+              if (req_bypass[j]) begin
                 n_bypass[entry] = 1'b1;
                 f_bypass_alloc  = 1'b1;
               end
@@ -550,8 +557,8 @@ module rmr_share_buffer_tb;
           end
           // A register of the group stores its final name, grouped by its early one
           n_valid[entry] = 1'b1;
-          n_tag[entry] = share_new[port] ? tag_of(share_fp[port], share_tag[port]) :
-              tag_of(share_fp[port], share_preg[port]);
+          n_tag[entry] = req_new[port] ? tag_of(req_fp[port], req_tag[port]) :
+              tag_of(req_fp[port], req_preg[port]);
           n_ref[entry] = size;
           n_com[entry] = 0;
           n_ret[entry] = 0;
@@ -588,7 +595,7 @@ module rmr_share_buffer_tb;
       for (int e = 0; e < Entries; e++) begin
         f_commit_freed[e] = commit_freed[e];
         f_commit_count[e] = commit_count[e];
-        f_share_count[e]  = share_count[e];
+        f_share_count[e]  = entry_shares[e];
         f_walk_count[e]   = walk_count[e];
       end
     endfunction
@@ -629,9 +636,6 @@ module rmr_share_buffer_tb;
     function automatic void check_state();
       if (int'(used_count) != Entries - m_free) begin
         fail($sformatf("used_o %0d, expected %0d", used_count, Entries - m_free));
-      end
-      if (int'(free_entries) != m_free) begin
-        fail($sformatf("free_entries_o %0d, expected %0d", free_entries, m_free));
       end
       for (int e = 0; e < Entries; e++) begin
         if (probe_valid[e] !== m_valid[e] || probe_zombie[e] !== m_zombie[e]) begin
@@ -701,29 +705,42 @@ module rmr_share_buffer_tb;
     endfunction
 
     function automatic void check_outputs();
-      for (int i = 0; i < W; i++) begin
-        if (share_decline[i] !== x_decline[i] || share_saturated[i] !== x_saturated[i]) begin
+      for (int p = 0; p < K; p++) begin
+        int accepted;
+        int first;
+        accepted = 0;
+        first = -1;
+        for (int i = 0; i < W; i++) begin
+          if (req_valid[i] && req_port[i] == p) begin
+            if (first < 0) first = i;
+            if (!x_decline[i]) accepted++;
+          end
+        end
+        // Declines of a port come in rank order, so its accepted ranks are the lowest ones
+        if (share_accept[p] !== W'((1 << accepted) - 1)) begin
           fail($sformatf(
-               "share port %0d decline %b saturated %b, expected %b %b",
-               i,
-               share_decline[i],
-               share_saturated[i],
-               x_decline[i],
-               x_saturated[i]
+               "share port %0d accepts ranks %b, expected the lowest %0d",
+               p,
+               share_accept[p],
+               accepted
                ));
         end
-        if (share_valid[i] && share_limit[i] !== x_limit[i]) begin
-          fail($sformatf("share port %0d limit %b, expected %b", i, share_limit[i], x_limit[i]));
+        if (first >= 0 && share_full[p] !== (x_decline[first] && !x_saturated[first])) begin
+          fail($sformatf(
+               "share port %0d full %b, expected %b",
+               p,
+               share_full[p],
+               x_decline[first] && !x_saturated[first]
+               ));
         end
+      end
+      for (int i = 0; i < W; i++) begin
         if (commit_release[i] !== (commit_valid[i] && x_release[i])) begin
           fail($sformatf(
                "commit lane %0d release %b, expected %b", i, commit_release[i], x_release[i]));
         end
       end
       if (trim !== x_trim) fail($sformatf("trim_o %b, expected %b", trim, x_trim));
-      if (hint_clear !== x_hint_clear) begin
-        fail($sformatf("hint_clear_o %b, expected %b", hint_clear, x_hint_clear));
-      end
       if (zombie_valid !== (x_zombie_entry >= 0)) begin
         fail($sformatf("zombie_valid_o %b, expected %b", zombie_valid, x_zombie_entry >= 0));
       end
@@ -740,16 +757,26 @@ module rmr_share_buffer_tb;
 
     // STIMULUS
     function automatic void drive_idle();
+      req_valid     = '0;
+      req_fp        = '0;
+      req_preg      = '0;
+      req_new       = '0;
+      req_tag       = '0;
+      req_bypass    = '0;
+      req_cut       = '0;
       share_valid   = '0;
       share_fp      = '0;
       share_preg    = '0;
       share_new     = '0;
       share_tag     = '0;
+      share_count   = '0;
+      share_capture = '0;
       share_bypass  = '0;
       share_apply   = 1'b0;
       unshare_valid = '0;
       unshare_fp    = '0;
       unshare_preg  = '0;
+      unshare_count = '0;
       commit_valid  = '0;
       commit_fp     = '0;
       commit_preg   = '0;
@@ -767,20 +794,25 @@ module rmr_share_buffer_tb;
 
     // Inputs are random while the buffer is in reset, which must ignore them.
     function automatic void drive_noise();
-      share_valid   = W'(draw(1 << W));
-      share_new     = W'(draw(1 << W));
-      share_bypass  = W'(draw(1 << W));
+      share_valid   = K'(draw(1 << K));
+      share_new     = K'(draw(1 << K));
       share_apply   = 1'(draw(2));
-      unshare_valid = W'(draw(1 << W));
+      unshare_valid = K'(draw(1 << K));
       commit_valid  = W'(draw(1 << W));
+      for (int p = 0; p < K; p++) begin
+        share_fp[p]      = 1'(draw(2));
+        share_preg[p]    = PregBits'(draw(1 << PregBits));
+        share_tag[p]     = PregBits'(draw(1 << PregBits));
+        share_count[p]   = CountBits'(draw(1 << CountBits));
+        share_capture[p] = W'(draw(1 << W));
+        share_bypass[p]  = W'(draw(1 << W));
+        unshare_fp[p]    = 1'(draw(2));
+        unshare_preg[p]  = PregBits'(draw(1 << PregBits));
+        unshare_count[p] = CountBits'(draw(1 << CountBits));
+      end
       for (int i = 0; i < W; i++) begin
-        share_fp[i]     = 1'(draw(2));
-        share_preg[i]   = PregBits'(draw(1 << PregBits));
-        share_tag[i]    = PregBits'(draw(1 << PregBits));
-        unshare_fp[i]   = 1'(draw(2));
-        unshare_preg[i] = PregBits'(draw(1 << PregBits));
-        commit_fp[i]    = 1'(draw(2));
-        commit_preg[i]  = PregBits'(draw(1 << PregBits));
+        commit_fp[i]   = 1'(draw(2));
+        commit_preg[i] = PregBits'(draw(1 << PregBits));
       end
       retire_valid = 1'(draw(2));
       retire_fp    = 1'(draw(2));
@@ -795,26 +827,80 @@ module rmr_share_buffer_tb;
     endfunction
 
     function automatic void set_share(int port, int tag, bit is_new);
-      share_valid[port] = 1'b1;
-      share_fp[port]    = tag[PregBits];
-      share_preg[port]  = PregBits'(tag);
-      share_new[port]   = is_new;
-      share_tag[port]   = PregBits'(tag);
+      req_valid[port] = 1'b1;
+      req_fp[port]    = tag[PregBits];
+      req_preg[port]  = PregBits'(tag);
+      req_new[port]   = is_new;
+      req_tag[port]   = PregBits'(tag);
     endfunction
 
     // The final name of a register the group allocates, for every share of it
     function automatic void set_final(int tag, logic [PregBits-1:0] final_preg);
       for (int i = 0; i < W; i++) begin
-        if (share_valid[i] && share_new[i] && tag_of(share_fp[i], share_preg[i]) == tag) begin
-          share_tag[i] = final_preg;
+        if (req_valid[i] && req_new[i] && tag_of(req_fp[i], req_preg[i]) == tag) begin
+          req_tag[i] = final_preg;
         end
       end
     endfunction
 
-    function automatic void set_unshare(int port, int tag);
+    function automatic void set_unshare(int port, int tag, logic [CountBits-1:0] count);
       unshare_valid[port] = 1'b1;
       unshare_fp[port]    = tag[PregBits];
       unshare_preg[port]  = PregBits'(tag);
+      unshare_count[port] = count;
+    endfunction
+
+    // PORTS
+    // Requests are grouped by register, numbered in slot order of their first share, and the
+    // roots past K are cut and never offered, as the pipeline does. The count, the capture count
+    // and the bypass flag of each port come from its requests.
+    function automatic void form_ports();
+      int roots[$];
+      share_valid   = '0;
+      share_fp      = '0;
+      share_preg    = '0;
+      share_new     = '0;
+      share_tag     = '0;
+      share_count   = '0;
+      share_capture = '0;
+      share_bypass  = '0;
+      for (int i = 0; i < W; i++) begin
+        req_port[i] = -1;
+        if (req_valid[i]) begin
+          int tag;
+          tag = tag_of(req_fp[i], req_preg[i]);
+          for (int r = 0; r < roots.size(); r++) begin
+            if (roots[r] == tag) req_port[i] = r;
+          end
+          if (req_port[i] < 0) begin
+            roots.push_back(tag);
+            req_port[i] = roots.size() - 1;
+          end
+          if (req_port[i] >= K) begin
+            req_cut[i]    = 1'b1;
+            req_valid[i]  = 1'b0;
+            req_bypass[i] = 1'b0;
+            req_port[i]   = -1;
+          end
+        end
+      end
+      for (int i = 0; i < W; i++) begin
+        if (req_valid[i]) begin
+          int p;
+          p = req_port[i];
+          if (!share_valid[p]) begin
+            share_valid[p] = 1'b1;
+            share_fp[p]    = req_fp[i];
+            share_preg[p]  = req_preg[i];
+            share_new[p]   = req_new[i];
+            share_tag[p]   = req_tag[i];
+          end
+          // Bit r - 1 of a mask stands for the request of rank r in its port
+          share_capture[p] |= W'(i <= int'(snap_slot)) << share_count[p];
+          share_bypass[p] |= W'(req_bypass[i]) << share_count[p];
+          share_count[p] = share_count[p] + 1'b1;
+        end
+      end
     endfunction
 
     function automatic void set_commit(int lane, int tag);
@@ -853,7 +939,7 @@ module rmr_share_buffer_tb;
 
     function automatic bit share_names(int tag);
       for (int i = 0; i < W; i++) begin
-        if (share_valid[i] && tag_of(share_fp[i], share_preg[i]) == tag) return 1'b1;
+        if (req_valid[i] && tag_of(req_fp[i], req_preg[i]) == tag) return 1'b1;
       end
       return 1'b0;
     endfunction
@@ -877,10 +963,10 @@ module rmr_share_buffer_tb;
       int roots [$];
       int finals[$];
       for (int i = 0; i < W; i++) begin
-        if (share_valid[i] && share_new[i]) begin
+        if (req_valid[i] && req_new[i]) begin
           int tag;
           bit seen;
-          tag  = tag_of(share_fp[i], share_preg[i]);
+          tag  = tag_of(req_fp[i], req_preg[i]);
           seen = 1'b0;
           for (int r = 0; r < roots.size(); r++) seen |= roots[r] == tag;
           if (!seen) roots.push_back(tag);
@@ -929,7 +1015,7 @@ module rmr_share_buffer_tb;
         int tag;
         bit is_new;
         port = draw(W);
-        if (share_valid[port]) continue;
+        if (req_valid[port]) continue;
         is_new = 1'b0;
         if (tags.size() > 0 && chance(35)) begin
           int pick;
@@ -959,11 +1045,13 @@ module rmr_share_buffer_tb;
       end
       choose_finals();
       // At most one share of a group is the bypassed load, in builds with bypass
-      if (Zombies && share_valid != '0 && chance(40)) begin
+      // At most one share of a group is the bypassed load, in builds with bypass. Its rank in its
+      // port is free, because ports that meet on one register are joined.
+      if (Zombies && req_valid != '0 && chance(40)) begin
         int port;
         port = draw(W);
-        while (!share_valid[port]) port = (port + 1) % W;
-        share_bypass[port] = 1'b1;
+        while (!req_valid[port]) port = (port + 1) % W;
+        req_bypass[port] = 1'b1;
       end
     endfunction
 
@@ -1013,20 +1101,28 @@ module rmr_share_buffer_tb;
       if (entry >= 0 && m_ret[entry] < m_ref[entry]) set_retire(m_tag[entry]);
     endfunction
 
+    // Each port names a distinct entry and takes at most its referenced count, and the counts of
+    // a cycle add up to at most W, the slots of one row.
     function automatic void choose_walk();
       int ports;
-      int used  [Entries];
-      for (int e = 0; e < Entries; e++) used[e] = 0;
-      ports = 1 + draw(W);
+      int total;
+      bit used  [Entries];
+      for (int e = 0; e < Entries; e++) used[e] = 1'b0;
+      ports = 1 + draw(K);
+      total = 0;
       for (int k = 0; k < ports; k++) begin
         int port;
         int entry;
-        port  = draw(W);
+        int count;
+        port  = draw(K);
         entry = live_entry();
-        if (unshare_valid[port] || entry < 0) continue;
-        if (used[entry] < m_ref[entry]) begin
-          used[entry]++;
-          set_unshare(port, m_tag[entry]);
+        if (unshare_valid[port] || entry < 0 || used[entry] || total >= W) continue;
+        count = 1 + draw(m_ref[entry]);
+        if (count > W - total) count = W - total;
+        if (count > 0) begin
+          used[entry] = 1'b1;
+          total += count;
+          set_unshare(port, m_tag[entry], CountBits'(count));
         end
       end
     endfunction
@@ -1091,7 +1187,7 @@ module rmr_share_buffer_tb;
       // The group completes whatever the declines, and then it may take a snapshot. Declined
       // shares have no effect.
       if (!restore && unshare_valid == '0 && (after_reset || chance(85))) begin
-        share_apply = share_valid != '0;
+        share_apply = req_valid != '0;
         if (chance(30)) begin
           snap_capture = 1'b1;
           snap_id = SnapBits'(draw(Snapshots));
@@ -1178,7 +1274,7 @@ module rmr_share_buffer_tb;
         end
         default: ;
       endcase
-      share_apply = share_valid != '0;
+      share_apply = req_valid != '0;
       model_eval();
     endfunction
 
@@ -1191,16 +1287,16 @@ module rmr_share_buffer_tb;
         for (int i = 0; i < W; i++) begin
           grouped = 0;
           for (int j = 0; j < W; j++) begin
-            if (share_valid[i] && share_valid[j] && j != i && tag_of(
-                    share_fp[i], share_preg[i]
+            if (req_valid[i] && req_valid[j] && j != i && tag_of(
+                    req_fp[i], req_preg[i]
                 ) == tag_of(
-                    share_fp[j], share_preg[j]
+                    req_fp[j], req_preg[j]
                 )) begin
               grouped++;
             end
           end
           if (grouped > 0) begin
-            if (find_live(tag_of(share_fp[i], share_preg[i])) >= 0) grouped_increments++;
+            if (find_live(tag_of(req_fp[i], req_preg[i])) >= 0) grouped_increments++;
             else grouped_allocations++;
           end
         end
@@ -1248,7 +1344,7 @@ module rmr_share_buffer_tb;
       if (snap_capture && committed_free) capture_with_commit_free++;
       if (snap_capture && share_apply) begin
         for (int i = 0; i <= int'(snap_slot); i++) begin
-          if (share_valid[i] && x_decline[i]) begin
+          if (req_valid[i] && x_decline[i]) begin
             capture_past_decline++;
             break;
           end
@@ -1257,7 +1353,7 @@ module rmr_share_buffer_tb;
       if (snap_capture && dropped) capture_with_drop++;
       if (restore) restores++;
       if (f_trim_skipped) trim_skips++;
-      if (x_hint_clear) hint_clears++;
+      if (req_cut != '0) port_cuts++;
       if (zombie_taken && x_zombie_entry >= 0) zombies_taken++;
       if (m_free == 0) full_cycles++;
       if (retire_valid) retires++;
@@ -1280,8 +1376,8 @@ module rmr_share_buffer_tb;
                restores, walk_decrements, trims, bias_wraps);
       $display("env %0d: %0d saturated and %0d full declines, %0d full cycles, %0d zombies taken",
                g, declines_saturated, declines_full, full_cycles, zombies_taken);
-      $display("env %0d: %0d hint clears, %0d releases, %0d retires", g, hint_clears, releases,
-               retires);
+      $display("env %0d: %0d cycles with roots past the ports, %0d releases, %0d retires", g,
+               port_cuts, releases, retires);
       $display("env %0d: %0d partial applies, %0d bypass allocations, %0d bypass shares", g,
                partial_applies, bypass_allocs, bypass_shares);
       $display("env %0d: %0d trims held by the bypass bit, %0d early trims, %0d bypass frees", g,
@@ -1306,7 +1402,7 @@ module rmr_share_buffer_tb;
       require(trim_frees, "a trim that frees an entry");
       require(trim_skips, "a trim of an entry that a port names in the same cycle");
       require(bias_wraps, "a bias wrapping past the limit");
-      require(hint_clears, "hint_clear_o");
+      require(port_cuts, "a root past the ports");
       require(full_cycles, "a full buffer");
       require(partial_applies, "a group completing with accepted and declined shares");
       require(renamed_allocations,
@@ -1359,7 +1455,7 @@ module rmr_share_buffer_tb;
       trim_frees = 0;
       trim_skips = 0;
       bias_wraps = 0;
-      hint_clears = 0;
+      port_cuts = 0;
       zombies_taken = 0;
       full_cycles = 0;
       releases = 0;
