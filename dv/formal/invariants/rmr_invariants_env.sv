@@ -161,10 +161,9 @@ module rmr_invariants_env
     logic [CountBits-1:0] move_eligible;
     logic [CountBits-1:0] move_eliminated;
     logic [CountBits-1:0] zero_idiom;
-    logic [CountBits-1:0] predecline_saturated;
-    logic [CountBits-1:0] predecline_full;
     logic [CountBits-1:0] decline_saturated;
     logic [CountBits-1:0] decline_full;
+    logic [CountBits-1:0] decline_ports;
     logic                 trim;
     logic                 byp_predicted;
     logic                 byp_made;
