@@ -554,7 +554,9 @@ build, and ``make synth`` prints each against its budget from
 ``syn/area_budget.tsv``.
 
 The Before column is ``make synth`` of the design with pre-decline, hints
-and six rename ports. The Estimate column is drawn from synthesized parts:
+and six rename ports, and the Now column ``make synth`` of the RTL as
+described here. The Estimate column was drawn from synthesized parts before
+the RTL was written:
 
 - the buffer synthesized alone under the same libraries and clock, in the
   old form (2,856 µm²) and with K root ports (2,455 µm² for K = 4; 2,167,
@@ -578,10 +580,12 @@ lower bounds.
      - Holds
      - Before (µm²)
      - Estimate (µm²)
+     - Now (µm²)
      - Budget (µm²)
    * - RAM macros
      - the base, short and long tables and the two banks of the store
        distance table
+     - 712
      - 712
      - 712
      - 712
@@ -590,6 +594,7 @@ lower bounds.
        hashes and write selects
      - 147
      - 147
+     - 149
      - 100
    * - Sharing buffer
      - 32 entries and their counters and bypass bits, 12 snapshots of
@@ -597,12 +602,14 @@ lower bounds.
        retire port, trim and zombie release
      - 2,921
      - 2,520
+     - 2,668
      - 1,100
    * - Rename log
      - a wide-memory bit per slot, lookup fields and share flag per row,
        commit sequence row, the producer-row read port
      - 872
      - 860
+     - 885
      - 330
    * - Rename pipeline
      - bypass in R1 and R2, move chains, root ports in R1 and R2, the late
@@ -610,22 +617,26 @@ lower bounds.
        skid buffer
      - 911
      - 770 or more
+     - 1,059
      - 300
    * - Commit map
      - the C1 PC and address fields of six slots, two training request
        registers, the choice of load and store
      - 260
      - 258
+     - 260
      - 70
    * - Map table
      - nothing beyond the plain build
      - 252
      - 31
+     - 92
      - 30
    * - Recovery
      - the exception share walk and the walk's grouping by register
      - 59
      - 59 or more
+     - 136
      - 18
 
 With 194 µm² in units without a budget (mostly the free lists' late pop
@@ -633,15 +644,24 @@ select), the estimate comes to about 5,550 µm² of features against the
 2,660 µm² that the target allows, a ratio near 1.42. The plan saves about
 780 µm² of the 3,670 µm² excess and leaves about 2,890 µm² over, more once
 the two lower bounds are filled in. It does not meet the area target, and
-we name no cut that covers the rest. The miss is listed in the known
-issues against the requirement's figure. The buffer alone is 1,400 µm² over its budget. Of the
+we name no cut that covers the rest.
+
+The buffer alone is 1,400 µm² over its budget. Of the
 2,455 µm² of the buffer synthesized alone, the snapshots (storage, capture
 and restore) take about 895 µm², and the six commit lanes, with the
 committed counters and the trim that only commits drive, about 895 µm²
 (the buffer synthesized with the restore or the commit inputs held low).
 Four root ports take 288 µm² more than two, and the walk's use of them
-111 µm². The
-known issues list the parts that are over their budget.
+111 µm².
+
+As built, the features add 6,166 µm² (with 205 µm² in units without a
+budget), and the default build is 19,474 µm², 1.463 times the plain build's
+13,308 µm² (``make synth``). The RTL saves 162 µm² against the Before
+figures where the estimate promised about 780: the ports that join on one
+register, the snapshot and bypass rank masks, the port register selects and
+the walk's grouping cost more than the estimate allowed, and synthesis
+upsizes the map table and the pipeline on the failing R2 paths. The miss is
+listed in the known issues against the requirement's figure.
 
 Gated snapshot clocks
 ---------------------

@@ -41,56 +41,60 @@ Checks not built or outside CI
 Targets missed
 --------------
 
-- Move target. ``replay_moves`` eliminates 88.69% of the eligible moves of
-  ``moves.S`` (10,909 of 12,300) in both the default and the
+- Move target. ``replay_moves`` eliminates 89.57% of the eligible moves of
+  ``moves.S`` (11,017 of 12,300) in both the default and the
   move-elimination build, against at least 90% (``make test``). Of the
-  1,391 moves not eliminated, 1,174 meet the counter limit and 217 are
-  pre-declined on the free-entry count. The program keeps many registers
-  shared at once (a nine-way fan-out and long-lived sources).
-- ``replay_move_loop`` eliminates 648 moves of the move loop against the
+  1,283 moves not eliminated, 1,243 meet the counter limit, 39 belong to a
+  root past the four share ports and one finds the buffer full. The
+  program keeps many registers shared at once (a nine-way fan-out and
+  long-lived sources). ``replay_move_calls`` eliminates all 11,773 moves of
+  ``move_calls.c``.
+- ``replay_move_loop`` eliminates 670 moves of the move loop against the
   1,200 that the test asks, and every miss meets the counter limit. The
   loop's move source is never rewritten, and with 3-bit counters and commit
   several groups behind rename the entry returns to the limit after each
   trim. A decline costs no cycle, so the rename rate is not affected:
-  ``throughput_move_loop`` renames 6.000 µops a cycle with 1,369 moves
+  ``throughput_move_loop`` renames 6.000 µops a cycle with 1,474 moves
   eliminated, in both builds with move elimination.
-- Area ratio. The default build (move elimination and bypass) is 1.475
-  times the plain build in ``make synth`` (19,636 against 13,309 µm²),
+- Area ratio. The default build (move elimination and bypass) is 1.463
+  times the plain build in ``make synth`` (19,474 against 13,308 µm²),
   against at most 1.2. The architecture's area budget splits the 2,660 µm²
   that the target allows by part, and every part but the RAM macros is
   over its budget. Against the plain build the default build adds the
-  sharing buffer (2,921 against 1,100 µm²), the predictor's logic (147
-  against 100), the rename log (872 against 330), the pipeline's bypass,
-  share, chain and decline logic (911 against 300), the commit map's
-  training request (260 against 70), the map table's hints (252 against
-  30), recovery (59 against 18) and the free lists' late pop select and
-  decode (194 against none). The buffer alone is almost three times its
-  budget: its 13 match ports of 32 entries, the trim with the retired and
-  bias counters, and the snapshot counters. Merging the offers of one root
-  into fewer match ports, which R1's count by root now allows, is not
+  sharing buffer (2,668 against 1,100 µm²), the predictor's logic (149
+  against 100), the rename log (885 against 330), the pipeline's bypass,
+  share port, chain and decline logic (1,059 against 300), the commit map's
+  training request (260 against 70), the map table (92 against 30, with no
+  hints left, from cells upsized on the failing R2 paths), recovery with
+  the walk's grouping by register (136 against 18) and the free lists'
+  late pop select and decode (205 against none). Root ports took the
+  buffer from 2,921 µm², and removing the hints and the pre-decline took
+  the map table from 252 µm², but the pipeline grew from 911 µm². Of the
+  buffer synthesized alone, the snapshots take about 895 µm² and the six
+  commit lanes with the counters and trim they drive about 895 µm², which
+  leaves no room for the 1,100 µm² budget however the rename side is
   built. The log's remaining cost is mostly storage that the features
   read: 252 wide-memory bits, 42 rows of 14 lookup bits and 42 row share
   flags, with their write enables and read selects. The commit map's is
   mostly the six slots' PC and address fields held through C1 and the two
   request registers, which keep training in the cycle after C2.
-- Timing of the default build. ``make synth`` gives -90.1 ps at the slow
-  corner, from the R2 register through the group's bypass and share
-  offers into the bypass register that R1 loads. By group: ``r1`` -63.0 ps
-  (R1's decode, move chains and entry needs into the pop counts), ``r2``,
-  ``r2_assign`` and ``r2_free_lists`` -2.2 ps (R2 through the buffer's
-  decline into the late pop count and a free list's snapshot head),
-  ``recovery_walk`` -60.5 ps (the walk's use of the rename match ports),
-  and every other group meets (``r2_map`` +21.5, ``r2_log`` +46.5,
-  ``r1_forward`` +43.9, ``c2`` +209.5). Two rounds of fixes in the
-  rename pipeline were made: the flight test is registered a cycle ahead,
-  the bypass value register is formed before the decline, the root slots
-  of the moves come decoded from R1, the operands of R2 are single
-  selects, and the buffer tests saturation per entry from registered
-  counters. One intermediate run reached -55.2 ps overall with ``r2`` at
-  +26.5 ps, but its RTL was changed again and is not the landed one.
-  Synthesis of small changes moves the worst path by 100 ps or more, so the
-  figures are those of the landed RTL only. The plain build meets 400 MHz
-  with +250.5 ps. Layout of the landed RTL is reported in the README.
+- Timing of the default build. ``make synth`` gives -171.2 ps at the slow
+  corner. By group: ``r2`` and ``r2_map`` -156.6 ps (the R2 register
+  through the bypass value, the share ports' registers, the buffer's match
+  and accepted ranks, the declines and R2's late selects into a map
+  snapshot), ``recovery_walk`` -129.9 ps (the walk's port registers, formed
+  in the walk cycle, through the buffer's match ports, which the share side
+  also reads, into the same late selects), ``r2_assign`` -92.3 ps,
+  ``r2_free_lists`` -91.2 ps, ``r2_log`` -84.2 ps and ``r1`` -2.2 ps. The
+  others meet (``r2_dispatch`` +76.8, ``r1_map_read`` +67.6,
+  ``r1_forward`` +112.2, ``c2`` +175.0). The walk path through the share
+  side is false in operation, because the buffer takes walk decrements only
+  while the pipeline is empty, but no exception is written for it. Root
+  ports removed the entry-need counting, which took ``r1`` from -63.0 ps,
+  but the port register select, the compare of ports that meet and the
+  rank shifts lengthened R2, which was -2.2 ps before. Synthesis of small
+  changes moves the worst path by 100 ps or more, so the figures are those
+  of the landed RTL only. The plain build meets 400 MHz with +331.1 ps.
 - ``bypass_mismatch_store_reload`` makes 65 bypasses against the 100 that
   the test asks. The figure is the test's own estimate, not a requirement.
   With random group cuts the trained distance keeps changing, so fewer
@@ -112,7 +116,8 @@ Weaknesses
   requires it.
 - Bypass weaknesses found by the review of its plan: a reload of a
   loop-invariant value chains every bypass onto one register, which
-  saturates, and no hint pre-declines a bypass (design review BY-9).
+  saturates, and the buffer declines each such bypass at the limit (design
+  review BY-9).
   Sequence rows wrap at 1,024 rows, so an old distance-table entry can
   train a false distance (BY-10). The predictor's dropped-store barrier is
   never retired, so once it is about 1,024 rows old it can block training
@@ -144,22 +149,20 @@ Weaknesses
 - Mutants cover the predictor (three rows in CI, M37 waived because it
   edits only the text of an elaboration check), the training request of
   commit, the commit side, trim and zombie release of the sharing buffer,
-  the share walk of recovery, and with M51 to M56 the share offers, entry
-  needs and pre-decline of the rename pipeline, its R2 assignment and the
-  bypass unit. The bypass paths of the pipeline itself (value pointers,
-  flight test and lookup) hold no row yet, because the draw of M53 and M54
-  was kept to its share, decline, pop and hint lines.
-- ``.ci/run`` runs 32 of the 43 killed mutant rows. M39 to M50, drawn
+  the share walk of recovery, and with M51, M52, M54 and M55 the share
+  offers of the rename pipeline, its R2 assignment and the bypass unit. The
+  bypass paths of the pipeline itself (value pointers, flight test and
+  lookup) and the root ports hold no row yet.
+- ``.ci/run`` runs 30 of the mutant rows. M39 to M50, drawn
   from the sharing buffer, commit's training request and recovery's share
   walk, are killed by their unit testbenches in ``make mutants`` but left
   out of CI: with them one run of ``.ci/run`` took 21 minutes, against the
   aim of ten. Without them it takes about 14 minutes on this machine, most
   of it in the mutant builds beside the tests.
-- M53 and M56 change only the cause counted for a share past a full
-  buffer, which the buffer then declines itself, so only the event counts
-  at the ports show them and ``share_full_counts_group_in_r2`` is the one
-  test that kills them. M54 is killed by the invariant that every register
-  is free or mapped, which fires before the test's own check of releases.
+- The mutant rows were not run again on the root-port RTL. M53 and M56
+  left the table because their lines are gone, and the rows drawn from the
+  rename pipeline, R1, R2, the sharing buffer and recovery now sit in
+  changed code, so whether their tests still kill them is not known.
 - M32 and M33 now apply the same fault, because the mutant script finds a
   moved line by its text and both texts resolve to one reset line of the
   free list. The draw also keeps out only the recorded line numbers of
@@ -200,9 +203,12 @@ Weaknesses
 - The Verilator waiver for ``SYNCASYNCNET`` on ``rst_ni`` is needed because
   ``disable iff`` counts as a synchronous use. It could hide a real
   synchronous use of the reset.
-- With the pre-decline on the free-entry count, a first offer is never
-  declined for a full buffer at the top level, so ``decline_full`` is
-  reached only in the sharing buffer's unit testbench.
+- Whether a predicted load whose producer leaves flight, or whose value
+  register is p0, holds a root number is left free by the specification,
+  so a group with more roots than ports around such a load has two allowed
+  outcomes, which a model must both accept.
+- The formal build has one share port, so its groups reach the port limit,
+  but ``make formal`` was not run on this RTL.
 - The elaboration check reads the clock gate wrapper as a black box, and
   then warns that registers clock it through the enables. The warnings are
   expected and the check passes.
