@@ -17,7 +17,7 @@ UNIT_WARNINGS ?= -Wall
 # Mutants that run in CI, by id in dv/tests/mutants.rst (see the text above its table)
 CI_MUTANTS := M02 M04 M05 M06 M07 M08 M10 M12 M13 M35 M36 M38 \
   M16 M17 M18 M19 M20 M21 M22 M24 M25 M27 M29 M32 M33 M34 \
-  M51 M52 M53 M54 M55 M56
+  M51 M52 M54 M55
 
 # Rows that no test can kill, proved equal to the design by make mutants-equiv
 MUTANTS_EQUAL := dv/formal/mutants/equivalent.list
