@@ -289,6 +289,7 @@ module rmr_rat
   logic        [    SharePorts-1:0]                share_fp;
   logic        [    SharePorts-1:0][ PregBits-1:0] share_preg;
   logic        [    SharePorts-1:0]                share_new;
+  logic        [    SharePorts-1:0]                share_joined;
   logic        [    SharePorts-1:0][ PregBits-1:0] share_tag;
   logic        [    SharePorts-1:0][CountBits-1:0] share_count;
   logic        [    SharePorts-1:0][        W-1:0] share_capture;
@@ -384,6 +385,7 @@ module rmr_rat
       .share_fp_o         (share_fp),
       .share_preg_o       (share_preg),
       .share_new_o        (share_new),
+      .share_joined_o     (share_joined),
       .share_tag_o        (share_tag),
       .share_count_o      (share_count),
       .share_capture_o    (share_capture),
@@ -694,6 +696,7 @@ module rmr_rat
         .share_fp_i      (share_fp),
         .share_preg_i    (share_preg),
         .share_new_i     (share_new),
+        .share_joined_i  (share_joined),
         .share_tag_i     (share_tag),
         .share_count_i   (share_count),
         .share_capture_i (share_capture),
@@ -727,7 +730,7 @@ module rmr_rat
   end else begin : gen_no_share
     logic share_unused;  // requests that no buffer takes
 
-    assign share_unused = ^{share_valid, share_fp, share_preg, share_new, share_tag, share_count,
+    assign share_unused = ^{share_valid, share_fp, share_preg, share_new, share_joined, share_tag, share_count,
                             share_capture, share_bypass, share_apply, unshare_valid, unshare_fp,
                             unshare_preg, unshare_count, share_commit_valid,
                             share_commit_fp, share_commit_preg, share_retire_valid,

@@ -464,9 +464,10 @@ module rmr_recovery
     end
 
     always_comb begin
-      // Slots past the row's length are left out, whatever they still hold.
+      // Numbering takes every share of the row, those past its length included, which all come
+      // from one group, so that the length, which is formed late, reaches only the counts.
       for (int i = 0; i < W; i++) begin
-        shared[i] = walk_entry_i[i].rd_valid & walk_entry_i[i].share & (CountBits'(i) < unshare_len);
+        shared[i] = walk_entry_i[i].rd_valid & walk_entry_i[i].share;
       end
       for (int i = 0; i < W; i++) begin
         first[i] = shared[i];

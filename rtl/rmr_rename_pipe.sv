@@ -60,6 +60,7 @@ module rmr_rename_pipe
     output logic [K-1:0] share_fp_o,
     output logic [K-1:0][PregBits-1:0] share_preg_o,
     output logic [K-1:0] share_new_o,
+    output logic [K-1:0] share_joined_o,  // names the register of a lower port
     output logic [K-1:0][PregBits-1:0] share_tag_o,
     output logic [K-1:0][CountBits-1:0] share_count_o,
     output logic [K-1:0][W-1:0] share_capture_o,  // [p][r - 1]: rank r is kept by a snapshot
@@ -684,7 +685,8 @@ module rmr_rename_pipe
       end
     end
     for (int t = 0; t < K; t++) begin
-      share_valid_o[t]   = port_live[t] & ~joined[t];
+      share_valid_o[t]   = port_live[t];
+      share_joined_o[t]  = joined[t];
       share_count_o[t]   = r2_share_q.port[t].count;
       share_capture_o[t] = own_capture[t];
       share_bypass_o[t]  = W'(r2_share_q.port[t].bypass);
@@ -695,8 +697,8 @@ module rmr_rename_pipe
           share_bypass_o[t] |= W'(r2_share_q.port[p].bypass) << offset[p];
         end
       end
-      share_capture_o[t] &= {W{share_valid_o[t]}};
-      share_bypass_o[t] &= {W{share_valid_o[t]}};
+      share_capture_o[t] &= {W{share_valid_o[t] & ~joined[t]}};
+      share_bypass_o[t] &= {W{share_valid_o[t] & ~joined[t]}};
     end
   end
 
@@ -1148,7 +1150,7 @@ module rmr_rename_pipe
       else $error("share of p0 offered");
 
       a_port_count :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) share_valid_o[p] |-> $countones(
+      assert property (@(posedge clk_i) disable iff (!rst_ni) share_valid_o[p] && !joined[p] |-> $countones(
           share_made & port_slots[p]
       ) == 32'(share_count_o[p]) && $onehot(
           r2_share_q.port[p].first & share_made
@@ -1156,7 +1158,7 @@ module rmr_rename_pipe
       else $error("port %0d offers a count other than its shares", p);
 
       a_port_accepted :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) share_valid_o[p] |-> $countones(
+      assert property (@(posedge clk_i) disable iff (!rst_ni) share_valid_o[p] && !joined[p] |-> $countones(
           accepted & port_slots[p]
       ) == $countones(
           share_accept_i[p]

@@ -18,6 +18,7 @@ module rmr_share_buffer
     input logic [K-1:0] share_fp_i,
     input logic [K-1:0][PregBits-1:0] share_preg_i,
     input logic [K-1:0] share_new_i,  // allocated by the same group, no match
+    input logic [K-1:0] share_joined_i,  // names the register of a lower port
     input logic [K-1:0][PregBits-1:0] share_tag_i,  // final register of a share_new port
     input logic [K-1:0][CountBits-1:0] share_count_i,  // shares offered, at least one
     input logic [K-1:0][W-1:0] share_capture_i,  // [p][r - 1]: rank r is kept by a snapshot
@@ -123,8 +124,9 @@ module rmr_share_buffer
   logic     [  Entries-1:0]              entry_bypass;  // a bypass has shared the entry
 
   // PORT MATCH
-  // Each port names one register, and no two ports of a cycle name the same one, so an entry is
-  // hit by at most one port. Walk decrements come only while the pipeline is empty and use the
+  // Each port names one register. A port that names the register of a lower port comes marked
+  // as joined, and the lower port offers its shares too. It takes part in the match, which keeps
+  // the late join off the match, but never in an entry's update or in an allocation. Walk decrements come only while the pipeline is empty and use the
   // same ports. A port takes its tag by the share valid bit, which settles long before the walk
   // valid bits, to keep the walk control off the decline path.
   tag_t     [        K-1:0]              share_tag;
@@ -247,7 +249,7 @@ module rmr_share_buffer
       for (int e = 0; e < Entries; e++) begin
         matched_ranks[p] |= room_ranks[e] & {W{share_hit[p][e]}};
       end
-      new_register[p] = share_valid_i[p] && !matched[p];
+      new_register[p] = share_valid_i[p] && !matched[p] && !share_joined_i[p];
       new_rank[p] = '0;
       for (int q = 0; q < p; q++) begin
         new_rank[p] = new_rank[p] + count_t'(new_register[q]);
@@ -481,13 +483,14 @@ module rmr_share_buffer
       capture_offered = '0;
       share_bypass[e] = 1'b0;
       for (int p = 0; p < K; p++) begin
-        if (share_hit[p][e] || walk_hit[p][e]) begin
+        if ((share_hit[p][e] && !share_joined_i[p]) || walk_hit[p][e]) begin
           entry_count[e] |= clip(port_count[p]);
         end
-        if (share_hit[p][e]) begin
+        if (share_hit[p][e] && !share_joined_i[p]) begin
           capture_offered |= capture_kept[p];
         end
-        share_bypass[e] |= share_hit[p][e] && (room_ranks[e] & share_bypass_i[p]) != '0;
+        share_bypass[e] |= share_hit[p][e] && !share_joined_i[p]
+            && (room_ranks[e] & share_bypass_i[p]) != '0;
         walked |= walk_hit[p][e];
       end
       share_count[e]    = (entry_count[e] > room) ? room : entry_count[e];
@@ -767,7 +770,8 @@ module rmr_share_buffer
     end
     for (int p = 0; p < K; p++) begin
       for (int q = 0; q < p; q++) begin
-        port_clash |= share_valid_i[p] && share_valid_i[q] && !share_new_i[p] && !share_new_i[q]
+        port_clash |= share_valid_i[p] && share_valid_i[q] && !share_joined_i[p]
+            && !share_joined_i[q] && !share_new_i[p] && !share_new_i[q]
             && share_tag[p] == share_tag[q];
         port_clash |= unshare_valid_i[p] && unshare_valid_i[q]
             && {unshare_fp_i[p], unshare_preg_i[p]} == {unshare_fp_i[q], unshare_preg_i[q]};
@@ -801,7 +805,8 @@ module rmr_share_buffer
       int expected;
       expected = 0;
       for (int p = 0; p < K; p++) begin
-        if (alloc[e] ? (new_register[p] && free_pick[new_rank[p]][e]) : share_hit[p][e]) begin
+        if (alloc[e] ? (new_register[p] && free_pick[new_rank[p]][e])
+            : (share_hit[p][e] && !share_joined_i[p])) begin
           expected += $countones(share_accept_o[p]);
         end
       end

@@ -1117,12 +1117,14 @@ module rmr_recovery_env
         };
         prog.push_back(u);
       end else begin
+        // Slots past the group hold stale fields, but never a share: the log writes every slot
+        // of a row with its group, and the walk numbers the shares of the whole row.
         log_mem[row][i] = '{
             rd_valid: 1'(rnd(2)),
             rd_fp: 1'(rnd(2)),
             rd: ArchBits'(rnd(Arch)),
             alloc: 1'(rnd(2)),
-            share: 1'(rnd(2)),
+            share: 1'b0,
             new_preg: PregBits'(rnd(1 << PregBits)),
             old_preg: PregBits'(rnd(1 << PregBits))
         };

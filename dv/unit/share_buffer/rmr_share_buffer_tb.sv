@@ -85,50 +85,51 @@ module rmr_share_buffer_tb;
     // SHARE REQUESTS
     // The stimulus offers shares slot by slot, as the pipeline sees them. They are grouped by
     // register into ports below, and the model works on the requests.
-    logic [             W-1:0]                req_valid;
-    logic [             W-1:0]                req_fp;
-    logic [             W-1:0][ PregBits-1:0] req_preg;
-    logic [             W-1:0]                req_new;
-    logic [             W-1:0][ PregBits-1:0] req_tag;
-    logic [             W-1:0]                req_bypass;
-    logic [             W-1:0]                req_cut;  // root without a port, never offered
-    int                                       req_port                                       [W];
+    logic [W-1:0] req_valid;
+    logic [W-1:0] req_fp;
+    logic [W-1:0][PregBits-1:0] req_preg;
+    logic [W-1:0] req_new;
+    logic [W-1:0][PregBits-1:0] req_tag;
+    logic [W-1:0] req_bypass;
+    logic [W-1:0] req_cut;  // root without a port, never offered
+    int req_port[W];
 
     // DUT
-    logic [             K-1:0]                share_valid;
-    logic [             K-1:0]                share_fp;
-    logic [             K-1:0][ PregBits-1:0] share_preg;
-    logic [             K-1:0]                share_new;
-    logic [             K-1:0][ PregBits-1:0] share_tag;
-    logic [             K-1:0][CountBits-1:0] share_count;
-    logic [             K-1:0][        W-1:0] share_capture;
-    logic [             K-1:0][        W-1:0] share_bypass;
-    logic [             K-1:0][        W-1:0] share_accept;
-    logic [             K-1:0]                share_full;
-    logic                                     share_apply;
-    logic [             K-1:0]                unshare_valid;
-    logic [             K-1:0]                unshare_fp;
-    logic [             K-1:0][ PregBits-1:0] unshare_preg;
-    logic [             K-1:0][CountBits-1:0] unshare_count;
-    logic [             W-1:0]                commit_valid;
-    logic [             W-1:0]                commit_fp;
-    logic [             W-1:0][ PregBits-1:0] commit_preg;
-    logic [             W-1:0]                commit_release;
-    logic                                     retire_valid;
-    logic                                     retire_fp;
-    logic [      PregBits-1:0]                retire_preg;
-    logic                                     zombie_valid;
-    logic                                     zombie_fp;
-    logic [      PregBits-1:0]                zombie_preg;
-    logic                                     zombie_taken;
-    logic                                     snap_capture;
-    logic [      SnapBits-1:0]                snap_id;
-    logic [      SlotBits-1:0]                snap_slot;
-    logic                                     restore;
-    logic [      SnapBits-1:0]                restore_id;
-    logic                                     recovering;
-    logic [ShareCountBits-1:0]                used_count;
-    logic                                     trim;
+    logic [K-1:0] share_valid;
+    logic [K-1:0] share_fp;
+    logic [K-1:0][PregBits-1:0] share_preg;
+    logic [K-1:0] share_new;
+    logic [K-1:0] share_joined;  // ports here name distinct registers
+    logic [K-1:0][PregBits-1:0] share_tag;
+    logic [K-1:0][CountBits-1:0] share_count;
+    logic [K-1:0][W-1:0] share_capture;
+    logic [K-1:0][W-1:0] share_bypass;
+    logic [K-1:0][W-1:0] share_accept;
+    logic [K-1:0] share_full;
+    logic share_apply;
+    logic [K-1:0] unshare_valid;
+    logic [K-1:0] unshare_fp;
+    logic [K-1:0][PregBits-1:0] unshare_preg;
+    logic [K-1:0][CountBits-1:0] unshare_count;
+    logic [W-1:0] commit_valid;
+    logic [W-1:0] commit_fp;
+    logic [W-1:0][PregBits-1:0] commit_preg;
+    logic [W-1:0] commit_release;
+    logic retire_valid;
+    logic retire_fp;
+    logic [PregBits-1:0] retire_preg;
+    logic zombie_valid;
+    logic zombie_fp;
+    logic [PregBits-1:0] zombie_preg;
+    logic zombie_taken;
+    logic snap_capture;
+    logic [SnapBits-1:0] snap_id;
+    logic [SlotBits-1:0] snap_slot;
+    logic restore;
+    logic [SnapBits-1:0] restore_id;
+    logic recovering;
+    logic [ShareCountBits-1:0] used_count;
+    logic trim;
 
     rmr_share_buffer #(
         .Cfg(Cfg)
@@ -139,6 +140,7 @@ module rmr_share_buffer_tb;
         .share_fp_i      (share_fp),
         .share_preg_i    (share_preg),
         .share_new_i     (share_new),
+        .share_joined_i  (share_joined),
         .share_tag_i     (share_tag),
         .share_count_i   (share_count),
         .share_capture_i (share_capture),
@@ -768,6 +770,7 @@ module rmr_share_buffer_tb;
       share_fp      = '0;
       share_preg    = '0;
       share_new     = '0;
+      share_joined  = '0;
       share_tag     = '0;
       share_count   = '0;
       share_capture = '0;
@@ -796,6 +799,7 @@ module rmr_share_buffer_tb;
     function automatic void drive_noise();
       share_valid   = K'(draw(1 << K));
       share_new     = K'(draw(1 << K));
+      share_joined  = K'(draw(1 << K));
       share_apply   = 1'(draw(2));
       unshare_valid = K'(draw(1 << K));
       commit_valid  = W'(draw(1 << W));
