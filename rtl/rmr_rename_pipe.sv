@@ -168,22 +168,21 @@ module rmr_rename_pipe
 
   // Share ports, registered only in builds with sharing
   typedef struct packed {
-    logic [K-1:0] port;  // one-hot, none for a slot without a share
-    logic [W-1:0] rank;  // one-hot, bit r - 1 for rank r among the shares of its root
+    logic [K-1:0] port;    // one-hot, none for a slot without a share
+    logic [W-1:0] rank;    // one-hot, bit r - 1 for rank r among the shares of its root
+    logic         first;   // first share of its root
+    logic         bypass;  // the bypassed load
   } share_slot_t;
 
+  typedef struct packed {share_slot_t [W-1:0] slot;} stage_share_t;
+
+  // Port fields, counted in R2 from the registered slots to keep the adders out of R1
   typedef struct packed {
-    logic                 valid;
     logic [W-1:0]         first;    // slot of the root's first share
     logic [CountBits-1:0] count;
     logic [CountBits-1:0] capture;  // shares at or before the snapshot's branch
-    logic                 bypass;   // the first share is the bypassed load
+    logic                 bypass;   // the bypassed load is a share of the root
   } share_port_t;
-
-  typedef struct packed {
-    share_slot_t [W-1:0] slot;
-    share_port_t [K-1:0] port;
-  } stage_share_t;
 
   // Bypass state, registered only in builds with memory bypass
   typedef struct packed {
@@ -538,6 +537,23 @@ module rmr_rename_pipe
     assign unused_share = ^r1_share;
   end
 
+  // PORT FIELDS
+  share_port_t [K-1:0] r2_port;
+
+  always_comb begin
+    for (int p = 0; p < K; p++) begin
+      r2_port[p] = '0;
+      for (int i = 0; i < W; i++) begin
+        if (r2_share_q.slot[i].port[p]) begin
+          r2_port[p].first[i] = r2_share_q.slot[i].first;
+          r2_port[p].count    = r2_port[p].count + 1'b1;
+          r2_port[p].capture  = r2_port[p].capture + CountBits'(SlotBits'(i) <= r2_q.snap_slot);
+          r2_port[p].bypass |= r2_share_q.slot[i].bypass;
+        end
+      end
+    end
+  end
+
   // SHARE OFFERS
   // A bypass whose producer left flight is no offer, and neither is a move
   // through it. Both are renamed as ordinary µops when the group completes.
@@ -611,11 +627,11 @@ module rmr_rename_pipe
       pick_last[p]   = '0;
       pick_slot[p]   = '0;
       pick_value[p]  = 1'b0;
-      port_live[p]   = (r2_share_q.port[p].first & share_made) != '0;
+      port_live[p]   = (r2_port[p].first & share_made) != '0;
       share_fp_o[p]  = 1'b0;
       share_new_o[p] = 1'b0;
       for (int i = 0; i < W; i++) begin
-        if (r2_share_q.port[p].first[i]) begin
+        if (r2_port[p].first[i]) begin
           pick_value[p] |= value_share[i];
           pick_slot[p] |= value_share[i] ? r2_byp_q.pick_slot : r2_move_q.slot[i].root_pick;
           pick_last[p] |= value_share[i] ? '0 : r2_move_q.slot[i].last_pick;
@@ -660,7 +676,7 @@ module rmr_rename_pipe
   always_comb begin
     for (int p = 0; p < K; p++) begin
       for (int r = 0; r < W; r++) begin
-        own_capture[p][r] = 32'(r) < 32'(r2_share_q.port[p].capture);
+        own_capture[p][r] = 32'(r) < 32'(r2_port[p].capture);
       end
       port_meets[p] = '0;
       joins[p]      = '0;
@@ -677,9 +693,9 @@ module rmr_rename_pipe
       offset[p] = '0;
       for (int q = 0; q < p; q++) begin
         if (joins[p][q]) begin
-          offset[p] = r2_share_q.port[q].count;
+          offset[p] = r2_port[q].count;
           for (int m = q + 1; m < p; m++) begin
-            if (joins[m][q]) offset[p] = offset[p] + r2_share_q.port[m].count;
+            if (joins[m][q]) offset[p] = offset[p] + r2_port[m].count;
           end
         end
       end
@@ -687,14 +703,14 @@ module rmr_rename_pipe
     for (int t = 0; t < K; t++) begin
       share_valid_o[t]   = port_live[t];
       share_joined_o[t]  = joined[t];
-      share_count_o[t]   = r2_share_q.port[t].count;
+      share_count_o[t]   = r2_port[t].count;
       share_capture_o[t] = own_capture[t];
-      share_bypass_o[t]  = W'(r2_share_q.port[t].bypass);
+      share_bypass_o[t]  = W'(r2_port[t].bypass);
       for (int p = t + 1; p < K; p++) begin
         if (joins[p][t]) begin
-          share_count_o[t] = share_count_o[t] + r2_share_q.port[p].count;
+          share_count_o[t] = share_count_o[t] + r2_port[p].count;
           share_capture_o[t] |= own_capture[p] << offset[p];
-          share_bypass_o[t] |= W'(r2_share_q.port[p].bypass) << offset[p];
+          share_bypass_o[t] |= W'(r2_port[p].bypass) << offset[p];
         end
       end
       share_capture_o[t] &= {W{share_valid_o[t] & ~joined[t]}};
@@ -711,26 +727,73 @@ module rmr_rename_pipe
   logic [W-1:0] accepted;
   logic [W-1:0] declined;  // renamed as ordinary µops in this cycle
 
+  // The rank of a share in the order of its target is its own rank shifted by the shares that
+  // come before its port there. Every shift is formed ahead from the registered counts, for each
+  // target and each set of ports in between that join it, so the compares of the ports only
+  // select one at the end.
+  localparam int unsigned Sets = 1 << K;
+
+  logic [K-1:0][Sets-1:0][CountBits-1:0] set_offset;  // [q][m]: count of q and of the ports in m
+  logic [K-1:0][K-1:0] joins_of;  // [q][r]: port r joins port q
+
   always_comb begin
-    for (int i = 0; i < W; i++) begin
-      logic [W-1:0] rank;  // in the order of the target port
-      logic [K-1:0] target;
-      logic         kept;
-      logic         full;
-      rank   = '0;
-      target = '0;
-      for (int p = 0; p < K; p++) begin
-        if (r2_share_q.slot[i].port[p]) begin
-          rank   = r2_share_q.slot[i].rank << offset[p];
-          target = joined[p] ? joins[p] : K'(1 << p);
+    for (int q = 0; q < K; q++) begin
+      for (int m = 0; m < Sets; m++) begin
+        set_offset[q][m] = r2_port[q].count;
+        for (int r = 0; r < K; r++) begin
+          if (m[r]) set_offset[q][m] = set_offset[q][m] + r2_port[r].count;
         end
       end
+      for (int r = 0; r < K; r++) begin
+        joins_of[q][r] = joins[r][q];
+      end
+    end
+  end
+
+  logic [K-1:0][K-1:0][Sets-1:0] picked;  // [p][q][m]: port p joins q over the set m between
+  logic [W-1:0][K-1:0][Sets-1:0] set_hit;  // [i][q][m]: target q accepts slot i so shifted
+  logic [W-1:0][K-1:0]           own_hit;  // [i][p]: port p accepts slot i's own rank
+
+  always_comb begin
+    for (int p = 0; p < K; p++) begin
+      for (int q = 0; q < K; q++) begin
+        logic [K-1:0] between;
+        between = '0;
+        for (int r = 0; r < K; r++) between[r] = r > q && r < p;
+        for (int m = 0; m < Sets; m++) begin
+          picked[p][q][m] = q < p && (K'(m) & ~between) == '0 && joins[p][q]
+                         && (joins_of[q] & between) == K'(m);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      for (int q = 0; q < K; q++) begin
+        own_hit[i][q] = (share_accept_i[q] & r2_share_q.slot[i].rank) != '0;
+        for (int m = 0; m < Sets; m++) begin
+          set_hit[i][q][m] = (share_accept_i[q] & (r2_share_q.slot[i].rank << set_offset[q][m]))
+                           != '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      logic kept;
+      logic full;
       kept = 1'b0;
       full = 1'b0;
-      for (int t = 0; t < K; t++) begin
-        if (target[t]) begin
-          kept |= (share_accept_i[t] & rank) != '0;
-          full |= share_full_i[t];
+      for (int p = 0; p < K; p++) begin
+        kept |= r2_share_q.slot[i].port[p] & ~joined[p] & own_hit[i][p];
+        full |= r2_share_q.slot[i].port[p] & ~joined[p] & share_full_i[p];
+        for (int q = 0; q < K; q++) begin
+          for (int m = 0; m < Sets; m++) begin
+            kept |= r2_share_q.slot[i].port[p] & picked[p][q][m] & set_hit[i][q][m];
+            full |= r2_share_q.slot[i].port[p] & picked[p][q][m] & share_full_i[q];
+          end
         end
       end
       declined_buffer[i]    = Sharing & share_made[i] & ~kept;
@@ -1153,7 +1216,7 @@ module rmr_rename_pipe
       assert property (@(posedge clk_i) disable iff (!rst_ni) share_valid_o[p] && !joined[p] |-> $countones(
           share_made & port_slots[p]
       ) == 32'(share_count_o[p]) && $onehot(
-          r2_share_q.port[p].first & share_made
+          r2_port[p].first & share_made
       ))
       else $error("port %0d offers a count other than its shares", p);
 

@@ -564,30 +564,17 @@ module rmr_rename_r1
   end
 
   // PORT FIELDS
-  logic [W-1:0] to_snap;  // slots at or before the snapshot's branch
-
   always_comb begin
     share_o = '0;
-    for (int i = 0; i < W; i++) begin
-      to_snap[i] = 1'b0;
-      for (int k = i; k < W; k++) begin
-        to_snap[i] |= snap_first[k];
-      end
-    end
     for (int i = 0; i < W; i++) begin
       for (int r = 0; r < W; r++) begin
         share_o.slot[i].rank[r] = sharer[i] & (root_rank[i] == CountBits'(r + 1));
       end
       for (int p = 0; p < K; p++) begin
-        logic here;
-        here = sharer[i] & ~over[i] & (root_number[i] == CountBits'(p));
-        share_o.slot[i].port[p] = here;
-        share_o.port[p].valid |= here;
-        share_o.port[p].first[i] = here & first[i];
-        share_o.port[p].count += CountBits'(here);
-        share_o.port[p].capture += CountBits'(here & to_snap[i]);
-        share_o.port[p].bypass |= here & bypass_i[i];
+        share_o.slot[i].port[p] = sharer[i] & ~over[i] & (root_number[i] == CountBits'(p));
       end
+      share_o.slot[i].first  = first[i] & ~over[i];
+      share_o.slot[i].bypass = bypass_i[i] & ~over[i];
     end
   end
 
