@@ -853,7 +853,9 @@ The producer is tested in the cycle in which the group completes renaming,
 whether its value register is p0 or not. A bypass whose producer is not in
 flight then is not offered to the buffer, takes and counts no entry, and
 the load and every move that reads it are renamed as ordinary µops in that
-cycle.
+cycle. Every other load with a confident prediction that is not bypassed
+(``byp_declined``) is treated the same way: the moves of its group that
+read it are renamed as ordinary µops and make no share.
 
 Which loads are bypassed depends on predictor state trained at commit, so a
 model follows ``byp_load`` and checks the rules above: the producer exists,

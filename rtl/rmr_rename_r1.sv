@@ -171,6 +171,7 @@ module rmr_rename_r1
   logic [W-1:0]                             over;  // share of a root without a port
   logic [W-1:0]                             move_over;  // the same cut, counting the moves alone
   logic [W-1:0]                             value_zero;  // rs2 reads p0, for the bypass
+  logic [W-1:0]                             load_dropped;  // move on a predicted load not bypassed
 
   // FINAL POINTERS AND MOVES
   logic [W-1:0][Operands-1:0]               final_link;
@@ -316,7 +317,19 @@ module rmr_rename_r1
       end
     end
 
-    assign eliminated = candidate & ~over;
+    // A move that reads a predicted load which is not bypassed is renamed as an ordinary µop,
+    // as when the load's producer leaves flight in R2.
+    always_comb begin
+      for (int i = 0; i < W; i++) begin
+        load_dropped[i] = 1'b0;
+        for (int m = 0; m < W; m++) begin
+          load_dropped[i] |= move_sharer[i] & key_link[i] & (key_slot[i] == SlotBits'(m))
+                           & predicted_i[m] & ~bypass_i[m];
+        end
+      end
+    end
+
+    assign eliminated = candidate & ~over & ~load_dropped;
     assign elim_zero  = eliminated & move_zero;
 
     always_comb begin
@@ -334,7 +347,7 @@ module rmr_rename_r1
         for (int j = 0; j < Operands; j++) begin
           logic cut_first;
 
-          cut_first            = (hop[i][j] & over) != '0;
+          cut_first            = (hop[i][j] & (over | load_dropped)) != '0;
           final_map_preg[i][j] = root_map_preg[i][j];
           if (cut_first) begin
             final_link[i][j] = 1'b1;
@@ -373,8 +386,9 @@ module rmr_rename_r1
       move_o      = '0;
     end
 
-    assign eliminated = '0;
-    assign elim_zero  = '0;
+    assign eliminated   = '0;
+    assign elim_zero    = '0;
+    assign load_dropped = '0;
 
     always_comb begin
       for (int i = 0; i < W; i++) begin
@@ -400,7 +414,7 @@ module rmr_rename_r1
   logic [W-1:0][CountBits-1:0] root_number;
   logic [W-1:0][CountBits-1:0] root_rank;  // from 1, in slot order
 
-  assign sharer = move_sharer | (bypass_i & {W{Cfg.MemByp}});
+  assign sharer = (move_sharer & ~load_dropped) | (bypass_i & {W{Cfg.MemByp}});
 
   // The moves' own keys, without the load's, give the fit of the bypass,
   // which the load's key then depends on.
