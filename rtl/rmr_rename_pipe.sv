@@ -1224,7 +1224,7 @@ module rmr_rename_pipe
       assert property (@(posedge clk_i) disable iff (!rst_ni) share_valid_o[p] && !joined[p] |-> $countones(
           accepted & port_slots[p]
       ) == $countones(
-          share_accept_i[p]
+          share_accept_i[p] & W'((1 << share_count_o[p]) - 1)
       ))
       else $error("applied shares of port %0d differ from the offers not declined", p);
 

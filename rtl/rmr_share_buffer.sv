@@ -216,8 +216,14 @@ module rmr_share_buffer
   // A port that matches an entry gets the entry's headroom, the complement of referenced because
   // the limit is all ones. A port that matches none needs a new entry, and its shares are all
   // accepted when one is free at its rank among the new registers, and none otherwise. The
-  // answer is a thermometer over the ranks, formed per entry from registered counters and the
-  // port's count before the match, so the match only steers an AND-OR.
+  // answer is a thermometer of the ranks that would be accepted, formed per entry from
+  // registered counters, so the match only steers an AND-OR. It is not cut to the port's count,
+  // which keeps the count off the answer, and the pipeline reads it only at the ranks it offers.
+  localparam logic [W-1:0] LimitRanks = W'((1 << (CounterMax < W ? CounterMax : W)) - 1);
+  logic [W-1:0] limit_ranks;  // ranks a new entry can take
+
+  assign limit_ranks = LimitRanks;
+
   logic     [Entries-1:0][W-1:0] room_ranks;  // [e][r - 1]: r shares fit
   logic     [      K-1:0][W-1:0] count_ranks;  // [p][r - 1]: the port offers r shares
   logic     [      K-1:0][W-1:0] matched_ranks;
@@ -263,9 +269,9 @@ module rmr_share_buffer
       end
       share_full_o[p] = new_register[p] && !new_fits[p];
       if (matched[p]) begin
-        share_accept_o[p] = matched_ranks[p] & count_ranks[p];
+        share_accept_o[p] = matched_ranks[p];
       end else begin
-        share_accept_o[p] = count_ranks[p] & {W{new_register[p] && new_fits[p]}};
+        share_accept_o[p] = limit_ranks & {W{new_register[p] && new_fits[p]}};
       end
     end
 
@@ -807,7 +813,7 @@ module rmr_share_buffer
       for (int p = 0; p < K; p++) begin
         if (alloc[e] ? (new_register[p] && free_pick[new_rank[p]][e])
             : (share_hit[p][e] && !share_joined_i[p])) begin
-          expected += $countones(share_accept_o[p]);
+          expected += $countones(share_accept_o[p] & count_ranks[p]);
         end
       end
       if (alloc[e]) begin

@@ -719,7 +719,7 @@ module rmr_share_buffer_tb;
           end
         end
         // Declines of a port come in rank order, so its accepted ranks are the lowest ones
-        if (share_accept[p] !== W'((1 << accepted) - 1)) begin
+        if ((share_accept[p] & W'((1 << share_count[p]) - 1)) !== W'((1 << accepted) - 1)) begin
           fail($sformatf(
                "share port %0d accepts ranks %b, expected the lowest %0d",
                p,
