@@ -594,7 +594,7 @@ lower bounds.
        hashes and write selects
      - 147
      - 147
-     - 149
+     - 152
      - 100
    * - Sharing buffer
      - 32 entries and their counters and bypass bits, 12 snapshots of
@@ -602,14 +602,14 @@ lower bounds.
        retire port, trim and zombie release
      - 2,921
      - 2,520
-     - 2,668
+     - 2,621
      - 1,100
    * - Rename log
      - a wide-memory bit per slot, lookup fields and share flag per row,
        commit sequence row, the producer-row read port
      - 872
      - 860
-     - 885
+     - 868
      - 330
    * - Rename pipeline
      - bypass in R1 and R2, move chains, root ports in R1 and R2, the late
@@ -617,26 +617,26 @@ lower bounds.
        skid buffer
      - 911
      - 770 or more
-     - 1,059
+     - 1,010
      - 300
    * - Commit map
      - the C1 PC and address fields of six slots, two training request
        registers, the choice of load and store
      - 260
      - 258
-     - 260
+     - 258
      - 70
    * - Map table
      - nothing beyond the plain build
      - 252
      - 31
-     - 92
+     - 70
      - 30
    * - Recovery
      - the exception share walk and the walk's grouping by register
      - 59
      - 59 or more
-     - 136
+     - 108
      - 18
 
 With 194 µm² in units without a budget (mostly the free lists' late pop
@@ -654,9 +654,9 @@ committed counters and the trim that only commits drive, about 895 µm²
 Four root ports take 288 µm² more than two, and the walk's use of them
 111 µm².
 
-As built, the features add 6,166 µm² (with 205 µm² in units without a
-budget), and the default build is 19,474 µm², 1.463 times the plain build's
-13,308 µm² (``make synth``). The RTL saves 162 µm² against the Before
+As built, the features add 6,016 µm² (with 218 µm² in units without a
+budget), and the default build is 19,325 µm², 1.452 times the plain build's
+13,308 µm² (``make synth``). The RTL saves 311 µm² against the Before
 figures where the estimate promised about 780: the ports that join on one
 register, the snapshot and bypass rank masks, the port register selects and
 the walk's grouping cost more than the estimate allowed, and synthesis

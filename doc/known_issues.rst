@@ -38,6 +38,11 @@ Checks not built or outside CI
   logic of the features that build leaves out. Without them it is 94.6%
   of lines and 86.9% of branches (``make coverage``).
 
+- ``make pnr``, ``make equiv``, ``make gates``, ``make formal`` and
+  ``make coverage`` were not run on the RTL with root share ports, so the
+  layout, equivalence, gate-level, proof and coverage figures of the README
+  are of the RTL before it.
+
 Targets missed
 --------------
 
@@ -56,18 +61,18 @@ Targets missed
   trim. A decline costs no cycle, so the rename rate is not affected:
   ``throughput_move_loop`` renames 6.000 µops a cycle with 1,474 moves
   eliminated, in both builds with move elimination.
-- Area ratio. The default build (move elimination and bypass) is 1.463
-  times the plain build in ``make synth`` (19,474 against 13,308 µm²),
+- Area ratio. The default build (move elimination and bypass) is 1.452
+  times the plain build in ``make synth`` (19,325 against 13,308 µm²),
   against at most 1.2. The architecture's area budget splits the 2,660 µm²
   that the target allows by part, and every part but the RAM macros is
   over its budget. Against the plain build the default build adds the
-  sharing buffer (2,668 against 1,100 µm²), the predictor's logic (149
-  against 100), the rename log (885 against 330), the pipeline's bypass,
-  share port, chain and decline logic (1,059 against 300), the commit map's
-  training request (260 against 70), the map table (92 against 30, with no
+  sharing buffer (2,621 against 1,100 µm²), the predictor's logic (152
+  against 100), the rename log (868 against 330), the pipeline's bypass,
+  share port, chain and decline logic (1,010 against 300), the commit map's
+  training request (258 against 70), the map table (70 against 30, with no
   hints left, from cells upsized on the failing R2 paths), recovery with
-  the walk's grouping by register (136 against 18) and the free lists'
-  late pop select and decode (205 against none). Root ports took the
+  the walk's grouping by register (108 against 18) and the free lists'
+  late pop select and decode (218 against none). Root ports took the
   buffer from 2,921 µm², and removing the hints and the pre-decline took
   the map table from 252 µm², but the pipeline grew from 911 µm². Of the
   buffer synthesized alone, the snapshots take about 895 µm² and the six
@@ -78,23 +83,19 @@ Targets missed
   flags, with their write enables and read selects. The commit map's is
   mostly the six slots' PC and address fields held through C1 and the two
   request registers, which keep training in the cycle after C2.
-- Timing of the default build. ``make synth`` gives -171.2 ps at the slow
-  corner. By group: ``r2`` and ``r2_map`` -156.6 ps (the R2 register
-  through the bypass value, the share ports' registers, the buffer's match
-  and accepted ranks, the declines and R2's late selects into a map
-  snapshot), ``recovery_walk`` -129.9 ps (the walk's port registers, formed
-  in the walk cycle, through the buffer's match ports, which the share side
-  also reads, into the same late selects), ``r2_assign`` -92.3 ps,
-  ``r2_free_lists`` -91.2 ps, ``r2_log`` -84.2 ps and ``r1`` -2.2 ps. The
-  others meet (``r2_dispatch`` +76.8, ``r1_map_read`` +67.6,
-  ``r1_forward`` +112.2, ``c2`` +175.0). The walk path through the share
-  side is false in operation, because the buffer takes walk decrements only
-  while the pipeline is empty, but no exception is written for it. Root
-  ports removed the entry-need counting, which took ``r1`` from -63.0 ps,
-  but the port register select, the compare of ports that meet and the
-  rank shifts lengthened R2, which was -2.2 ps before. Synthesis of small
-  changes moves the worst path by 100 ps or more, so the figures are those
-  of the landed RTL only. The plain build meets 400 MHz with +331.1 ps.
+- Timing of the default build. ``make synth`` gives -119.6 ps at the slow
+  corner, from the R2 register through the share ports, the buffer's match
+  and accepted ranks, the declines and R2's late selects of a store's data
+  register into the bypass register that R1 loads for the next group. By
+  group: ``r2`` and ``r2_map`` -81.5 ps (the same path into a map
+  snapshot), ``r2_free_lists`` -33.5 ps, ``r1`` -10.6 ps and ``r2_log``
+  -8.9 ps. The others meet (``recovery_walk`` +35.5, ``r2_assign`` +57.6,
+  ``r1_map_read`` +40.0, ``r1_forward`` +119.0, ``r2_dispatch`` +143.6,
+  ``c2`` +170.0). Root ports took ``r1`` from -63.0 ps and
+  ``recovery_walk`` from -60.5 ps, but R2 was -2.2 ps before. Four
+  syntheses of RTL that differed in small ways gave a worst slack between
+  -44.8 and -171.2 ps, so the figures are those of the landed RTL only. The
+  plain build meets 400 MHz with +331.1 ps.
 - ``bypass_mismatch_store_reload`` makes 65 bypasses against the 100 that
   the test asks. The figure is the test's own estimate, not a requirement.
   With random group cuts the trained distance keeps changing, so fewer

@@ -16,7 +16,7 @@ asynchronous reset.
      │             decode, links,        assign, select
      │             move chains,          share offers, flight test ◄──► sharing buffer (32 entries)
      │             producer row read     map write, snapshot capture
-     │             map reads, hints ◄─── pops ◄── free lists (int, FP, six banks) ◄── releases
+     │             map reads, ports ◄─── pops ◄── free lists (int, FP, six banks) ◄── releases
      │                  ▲                row write ──► rename log
      └─ lookup ─► bypass predictor (base, short, long tables; store distance table; RAM macros)
                                                     ▲ training
@@ -34,10 +34,10 @@ asynchronous reset.
   rd,rs,rs`): an eliminated move maps its destination to its source's
   register and completes at dispatch. Shared registers are counted in a
   32-entry buffer with 3-bit referenced and committed counters, trimmed
-  while their mappings die. Saturation hints, shared hints and entries
-  counted by root decline shares before the buffer, and a share that the
-  buffer declines is renamed as an ordinary µop in the same cycle, so a
-  decline costs no cycle.
+  while their mappings die. The shares of a group reach the buffer through
+  four ports, one per root register, and a share that the buffer declines
+  is renamed as an ordinary µop in the same cycle, so a decline costs no
+  cycle.
 - Predicted memory bypass of ld and fld from an older sd, fsd, ld or fld
   of the same class: a TAGE-style predictor (a tagless base table and two
   tagged tables, 64 entries each, in single-port RAM macros) gives the
@@ -75,13 +75,13 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Decode ready after a checkpointed mispredict | at most 2 cycles | largest 2 | `make test` |
 | Decode ready after a walked mispredict, less the rows walked | at most 2 cycles | largest 2 | `make test` |
 | µops renamed a cycle on a loop whose move source is never rewritten | 6 | 6.000 in the default and move-elimination builds (`throughput_move_loop`, `movelim_throughput_move_loop`, `share_loop_source_never_rewritten`) | `make test` |
-| Eligible moves eliminated on `moves.S` | at least 90% | 88.69% in both builds (missed; table below) | `make test` |
+| Eligible moves eliminated on `moves.S` | at least 90% | 89.57% in both builds (missed; table below) | `make test` |
 | Eligible moves eliminated on `move_calls.c` (gcc -O2) | at least 90% | 100.00% in both builds (met) | `make test` |
 | Loads bypassed on `store_reload.S` (default build, whole groups) | counted | 1,613 of 1,936 predicted, no mismatch (`bypass_store_reload`) | `make test` |
 | Bypass mismatches found and recovered on `store_reload.S` with recoveries | recovered | 37 flushes, 2,533 bypasses, Spike log matched (`bypass_recovery_store_reload`) | `make test` |
-| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +250.5 ps; default -90.1 ps (missed) | `make synth` |
-| Cell area, plain build | as small as its job allows | 13,309 µm² (first release 17,161) | `make synth` |
-| Cell area, default build against the plain build | at most 1.2 | 1.475, 19,636 µm² with move elimination and bypass (missed) | `make synth` |
+| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +331.1 ps; default -119.6 ps (missed) | `make synth` |
+| Cell area, plain build | as small as its job allows | 13,308 µm² (first release 17,161) | `make synth` |
+| Cell area, default build against the plain build | at most 1.2 | 1.452, 19,325 µm² with move elimination and bypass (missed) | `make synth` |
 | Flops per snapshot | at most 700 | default 674, plain 546 | `make synth` |
 | Predictor RAM macros | within 4 KB for the three tables | 3 × `fakeram_64x20` (480 bytes) and 2 × `fakeregfile_128x64` for the store distance table, 712 µm² | `make synth` |
 | Paths from an input to an output without a flop | none | none in either build | `make synth` |
