@@ -192,7 +192,13 @@ With move elimination the harness finishes an eliminated move at dispatch,
 counts live mappings per register (shares included) and checks each cycle,
 away from recoveries, that the free counts move by exactly the registers
 taken and the registers whose last live mapping ended by a commit. It
-reports the share of eligible moves eliminated. ``replay_moves`` measures
+reports the share of eligible moves eliminated, and beside it the moves
+that the reference model eliminates on the same groups when it is held
+only to the buffer's sizes (``sized_moves_eliminated``). In that count a
+move is eliminated when its source register keeps fewer than
+2\ :sup:`CounterBits` live mappings and holds an entry or finds one of the
+``ShareEntries`` free, and an entry is held only while two or more
+mappings are live. ``replay_moves`` measures
 the move target (at least 90%) on ``moves.S``, which has 41 eligible moves a
 pass: argument moves around calls, ``add`` and ``or`` forms, integer and FP
 rotations, a nine-way fan-out, chains in a group, and moves from a

@@ -457,6 +457,7 @@ int Harness::run() {
   stats_.count("flushes_full_rob", rob_.flushes_full());
   stats_.count("head_flushes_full_rob", rob_.head_flushes_full());
   stats_.count("tlm_groups_checked", tlm_.groups_checked());
+  stats_.sized_moves(tlm_.sized_eliminated());
   stats_.count("free_counts_checked", free_counts_checked_);
   stats_.count("moves_dispatched", checker_.moves_dispatched());
   stats_.count("moves_dispatched_eliminated", checker_.moves_eliminated());

@@ -122,6 +122,10 @@ void Stats::print_move_causes(std::ostream& out) const {
   out << "FIGURE ideal_shared_peak " << m.ideal_peak << "\n";
   out << "FIGURE ideal_shared_mean " << std::fixed << std::setprecision(2)
       << (m.ideal_samples ? static_cast<double>(m.ideal_sum) / static_cast<double>(m.ideal_samples) : 0.0) << "\n";
+  const uint64_t eligible = value("moves_eligible");
+  out << "FIGURE sized_moves_eliminated " << m.sized_eliminated << "\n";
+  out << "FIGURE sized_move_elim_percent " << std::fixed << std::setprecision(2)
+      << (eligible ? 100.0 * static_cast<double>(m.sized_eliminated) / static_cast<double>(eligible) : 0.0) << "\n";
 }
 
 void Stats::recovery_accepted(uint64_t cycle, const Recovery& recovery, bool while_recovering) {

@@ -27,6 +27,9 @@ class Stats {
   // status of the cycle they count; and the registers a buffer with no limit
   // would hold shared, from the reference model.
   void move_causes(const Cycle& cycle, unsigned share_entries, unsigned ideal_shared);
+  // Eligible moves that the reference model eliminates within the buffer's
+  // sizes, for the table beside the causes.
+  void sized_moves(uint64_t eliminated) { causes_.sized_eliminated = eliminated; }
   void recovery_accepted(uint64_t cycle, const Recovery& recovery, bool while_recovering);
   void decode_fire(uint64_t cycle);
   void cancel_recovery();
@@ -72,6 +75,7 @@ class Stats {
     uint64_t ideal_peak = 0;
     uint64_t ideal_sum = 0;
     uint64_t ideal_samples = 0;
+    uint64_t sized_eliminated = 0;
   };
   MoveCauses causes_;
 

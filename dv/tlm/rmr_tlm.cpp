@@ -68,6 +68,8 @@ struct Uop {
   bool squashed = false;
   uint64_t ideal_old = 0;  // mappings of the model that shares every eligible move
   uint64_t ideal_new = 0;
+  uint64_t sized_old = 0;  // mappings of the model held to the buffer's sizes
+  uint64_t sized_new = 0;
 };
 
 enum class RowState { Free, Live, Squashed };
@@ -249,6 +251,8 @@ class TlmState {
   void check_declines(uint64_t t, const Events& e, const GroupCounts& counts, unsigned free_entries);
   void ideal_share(uint64_t id);
   void ideal_unshare(uint64_t id);
+  bool sized_share(uint64_t id);
+  void sized_unshare(uint64_t id);
   void undo_shares(uint64_t t, const std::function<bool(const ShareUndo&)>& due);
   void settle_undone(uint64_t t);
   std::vector<int> undone_;  // entries a restore or walk step lowered this cycle
@@ -320,8 +324,17 @@ class TlmState {
   unsigned ideal_shared_ = 0;                // numbers with two or more
   uint64_t next_ideal_ = 1;
 
+  // The same renamer held to ShareEntries registers with two or more live
+  // mappings and 2^CounterBits mappings a register. It numbers mappings from
+  // the same counter as the one above.
+  std::array<std::vector<uint64_t>, 2> sized_map_;
+  std::map<uint64_t, unsigned> sized_refs_;
+  unsigned sized_shared_ = 0;
+  uint64_t sized_eliminated_ = 0;  // kept across resets, as the events are counted
+
  public:
   unsigned ideal_shared() const { return ideal_shared_; }
+  uint64_t sized_eliminated() const { return sized_eliminated_; }
   bool any_mismatch_target = false;
   unsigned zombies(bool fp) const { return zombies_pending(fp); }
 };
@@ -363,6 +376,9 @@ void TlmState::clear_state() {
       if (id) ideal_refs_[id] = 1;
     }
   }
+  sized_map_ = ideal_map_;
+  sized_refs_ = ideal_refs_;
+  sized_shared_ = 0;
   rows_.assign(cfg_.rob_rows, Row{});
   snaps_.assign(cfg_.snapshots, Snapshot{});
   snap_frees_.clear();
@@ -715,6 +731,27 @@ void TlmState::ideal_unshare(uint64_t id) {
   if (found == ideal_refs_.end()) return;
   if (found->second == 2) ideal_shared_--;
   if (--found->second == 0) ideal_refs_.erase(found);
+}
+
+// A share is taken when the mapping is p0, or when the register keeps below
+// 2^CounterBits live mappings and either has an entry already or finds one
+// of the ShareEntries free. An entry is held only while two or more mappings
+// are live, which is the least that trim and the free test allow.
+bool TlmState::sized_share(uint64_t id) {
+  if (id == 0) return true;
+  unsigned& live = sized_refs_[id];
+  if (live >= (1u << cfg_.counter_bits)) return false;
+  if (live == 1 && sized_shared_ >= cfg_.share_entries) return false;
+  if (++live == 2) sized_shared_++;
+  return true;
+}
+
+void TlmState::sized_unshare(uint64_t id) {
+  if (id == 0) return;
+  const auto found = sized_refs_.find(id);
+  if (found == sized_refs_.end()) return;
+  if (found->second == 2) sized_shared_--;
+  if (--found->second == 0) sized_refs_.erase(found);
 }
 
 void TlmState::check_reset_cycle(const Cycle& c) {
@@ -1188,6 +1225,26 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
       }
       ideal_share(u.ideal_new);
       ideal_map_[u.cls.rd.fp][u.cls.rd.arch] = u.ideal_new;
+
+      // Sharing within the sizes
+      u.sized_old = sized_map_[u.cls.rd.fp][u.cls.rd.arch];
+      u.sized_new = 0;
+      bool sized_shared = u.cls.zero_idiom;
+      if (cfg_.movelim && u.cls.move) {
+        const bool second = u.cls.src[0].valid && !u.cls.src[0].fp && u.cls.src[0].arch == 0;
+        const RegRef& ref = u.cls.src[second ? 1 : 0];
+        const uint64_t source = sized_map_[ref.fp][ref.arch];
+        sized_shared = sized_share(source);
+        if (sized_shared) {
+          u.sized_new = source;
+          sized_eliminated_++;
+        }
+      }
+      if (!sized_shared) {
+        u.sized_new = next_ideal_++;
+        sized_refs_[u.sized_new] = 1;
+      }
+      sized_map_[u.cls.rd.fp][u.cls.rd.arch] = u.sized_new;
     }
     d.move_elim = eliminated;
     d.byp_load = bypassed;
@@ -1356,6 +1413,7 @@ void TlmState::commit(const Cycle& c) {
     memory_committed_ += u.cls.eligible_load() || u.cls.store();
     if (!u.cls.rd.valid) continue;
     ideal_unshare(u.ideal_old);
+    sized_unshare(u.sized_old);
     pending.release.push_back({i, u.cls.rd.fp, u.cls.rd.arch, u.old_preg, u.new_preg, u.alloc});
     if (u.share) reg(u.cls.rd.fp, u.new_preg).retires++;
     if (u.share && pending.retire.empty()) pending.retire.push_back({u.cls.rd.fp, u.new_preg});
@@ -1729,6 +1787,8 @@ std::vector<ShareUndo> TlmState::undo_from(uint64_t t, uint64_t point) {
       map(u.cls.rd.fp, u.cls.rd.arch) = u.old_preg;
       ideal_map_[u.cls.rd.fp][u.cls.rd.arch] = u.ideal_old;
       ideal_unshare(u.ideal_new);
+      sized_map_[u.cls.rd.fp][u.cls.rd.arch] = u.sized_old;
+      sized_unshare(u.sized_new);
       if (u.alloc) {
         FreeList& fl = list(u.cls.rd.fp);
         fl.head--;
@@ -1910,6 +1970,7 @@ const std::string& Tlm::error() const { return state_->error; }
 uint64_t Tlm::groups_checked() const { return state_->groups_checked; }
 unsigned Tlm::zombies_pending(bool fp) const { return state_->zombies(fp); }
 unsigned Tlm::ideal_shared() const { return state_->ideal_shared(); }
+uint64_t Tlm::sized_eliminated() const { return state_->sized_eliminated(); }
 void Tlm::allow_any_mismatch_target(bool allow) { state_->any_mismatch_target = allow; }
 
 }  // namespace rmr

@@ -28,6 +28,10 @@ class Tlm {
   // Registers with two or more live mappings in a renamer that shares every
   // eligible move, with no limit on entries or counters.
   unsigned ideal_shared() const;
+  // Eligible moves that the same renamer eliminates when it is held to the
+  // buffer's ShareEntries and CounterBits, each register keeping its entry
+  // only while two or more of its mappings are live.
+  uint64_t sized_eliminated() const;
 
   // The specification lets a mismatch flush name only a bypassed load. A
   // build without bypass can reach the mismatch recovery only by naming some

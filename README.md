@@ -98,19 +98,27 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 The moves of `moves.S` and `move_calls.c` that were not eliminated, by
 cause, as the harness counts them from the events and the status port
 (`make test`; runs `replay_moves`, `movelim_replay_moves`,
-`replay_move_calls` and `movelim_replay_move_calls`). The last column is
-the number of registers that the reference model holds shared when it
-eliminates every eligible move, with no limit on entries or counters.
+`replay_move_calls` and `movelim_replay_move_calls`). The last two columns
+come from the reference model, which renames the same groups beside the
+block with commits in the same cycles. "Shared with no limit" is the number
+of registers it holds shared when it eliminates every eligible move, with
+no limit on entries or counters. "Allowed by the sizes" is the number of
+moves it eliminates when it is held to 32 entries and 3-bit counters: a
+move is eliminated when its source register keeps fewer than eight live
+mappings and either holds an entry already or finds one of the 32 free, a
+mapping lives until the commit of its overwrite, and an entry is held only
+while its register has two or more live mappings.
 
-| Program and build | Eligible | Not eliminated | Counter at its limit | No entry free, 32 in use | Pre-declined, an entry free | Other | Shared with no limit, peak and mean |
-|---|---|---|---|---|---|---|---|
-| `moves.S`, default | 12,300 | 1,391 | 1,174 | 0 | 217 | 0 | 31, 25.98 |
-| `moves.S`, move elimination | 12,300 | 1,391 | 1,174 | 0 | 217 | 0 | 31, 25.98 |
-| `move_calls.c`, default | 11,773 | 0 | 0 | 0 | 0 | 0 | 26, 20.05 |
-| `move_calls.c`, move elimination | 11,724 | 0 | 0 | 0 | 0 | 0 | 26, 20.06 |
+| Program and build | Eligible | Not eliminated | Counter at its limit | No entry free, 32 in use | Pre-declined, an entry free | Other | Shared with no limit, peak and mean | Allowed by the sizes |
+|---|---|---|---|---|---|---|---|---|
+| `moves.S`, default | 12,300 | 1,391 | 1,174 | 0 | 217 | 0 | 31, 25.98 | 11,084 (90.11%) |
+| `moves.S`, move elimination | 12,300 | 1,391 | 1,174 | 0 | 217 | 0 | 31, 25.98 | 11,084 (90.11%) |
+| `move_calls.c`, default | 11,773 | 0 | 0 | 0 | 0 | 0 | 26, 20.05 | 11,773 (100.00%) |
+| `move_calls.c`, move elimination | 11,724 | 0 | 0 | 0 | 0 | 0 | 26, 20.06 | 11,724 (100.00%) |
 
 `moves.S` meets the 90% target in neither build, and `move_calls.c` meets
-it in both. The synthesis slacks take an ideal clock and wire loads by
+it in both. The sizes alone would allow 90.11% on `moves.S`, 175 moves more
+than the block eliminates. The synthesis slacks take an ideal clock and wire loads by
 fan-out. Layout, with real wires and the router's repair, meets 400 MHz where the synthesis estimate does not. `make coverage` was not run on this release's RTL: on the RTL before the decline change it gave 99.7% of lines and 98.7% of branches in the default build and 99.9% and 99.7% in the plain build (99.2% and 97.0%, 94.6% and 86.9% without the listed exclusions). `make gates` was run on the RTL before the decline change only. `make mutants-equiv` was run for M45 alone. The `train_dropped` count is high on the store-reload runs
 (2,878 in `bypass_store_reload`). How it splits between extra loads and
 stores of a commit, load entries that give way to a store in the same bank
