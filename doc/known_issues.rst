@@ -104,12 +104,6 @@ Weaknesses
   valids and the pop counts go unknown. The tests drive known values, and
   the synthesized netlist started from unknown state keeps every control
   output known (``make gates``), so only the assertion sees it.
-- ``mispredict_moves`` no longer reaches its cover point
-  ``restore_counts_equal`` (a restore that leaves ``committed`` equal to
-  ``referenced``), and fails on it. Entries shared only by moves now trim
-  as soon as an overwrite commits, so an entry seldom holds ``committed``
-  at a restore in that run. ``mixed_sort`` still reaches the point and
-  requires it.
 - Bypass weaknesses found by the review of its plan: a reload of a
   loop-invariant value chains every bypass onto one register, which
   saturates, and no hint pre-declines a bypass (design review BY-9).
@@ -117,12 +111,6 @@ Weaknesses
   train a false distance (BY-10). The predictor's dropped-store barrier is
   never retired, so once it is about 1,024 rows old it can block training
   of short distances until the next dropped store.
-- The directed test ``bypass_replay_commit_in_flight`` fails its cover
-  condition: a load group declined in the cycle in which the commit of its
-  producer's row is accepted, or the one after. The test sends the store
-  and load groups back to back, and without a replay cycle the load group
-  completes before the store's row can commit. The test needs a gap
-  between the two groups to reach the case again.
 - Which loads are bypassed is taken from the block and checked against the
   rules, not predicted: the model does not hold the predictor's tables.
   The predictor is checked cycle by cycle against its own model only in

@@ -310,6 +310,11 @@ producer is not told apart. The directed tests that aim at the same corners
 ``share_exception_buffer_full`` and ``bypass_exception_buffer_full``)
 check their exact timing.
 
+``mispredict_moves`` offers a commit in every cycle and gives most
+mispredicted branches a snapshot (``--commit-rate 1.0``,
+``--low-conf-mispredict 0.8``), so that the overwrite of a move's
+destination has committed by the time a younger mispredict restores.
+
 ``stall_fp_random`` and ``plain_stall_fp_random`` run random paths made
 mostly of FP arithmetic (``--random-fp 0.95``) with commit held back, so
 that the FP list runs out before the rows do. ``width_random_fsw`` and
@@ -662,10 +667,11 @@ copies, narrow stores read back wide and loads after loads.
        renaming with a bypass; the group is never dispatched, and the share
        walk visits its row
    * - ``bypass_replay_commit_in_flight``
-     - load groups declined for saturated moves and replayed, with the
-       commit delay swept until a commit of the producer's row falls in the
-       decline or the replay cycle of some group, which the test asserts
-       (DR-2); default build only, because it needs moves
+     - load groups with a move declined for saturation, sent a gap of 0 to
+       6 cycles behind their store group with commit delays of 1 to 3, so
+       that the commit of the producer's row is accepted in the cycle the
+       load group completes, or the one before, for some group, which the
+       test asserts (DR-2); default build only, because it needs moves
 
 The directed tests drive fixed PC bits and a fixed history for each group
 of a loop, so the predictor sees the same load again, and send the PC,

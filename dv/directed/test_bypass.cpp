@@ -370,9 +370,11 @@ void bypass_exception_buffer_full(Bench& b) {
 }
 
 // A load group whose moves saturate a register has a move declined, and
-// completes with its bypass in the same cycle. The commit delay is swept so
-// that the commit of the producer's row falls in the cycle before the
-// decline or in it for some groups (DR-2).
+// completes with its bypass in the same cycle. A decline costs no cycle, so
+// the load group is sent a few cycles behind its store group, and the gap
+// and the commit delay are swept so that the commit of the store's row is
+// accepted in the cycle the load group completes, or the one before, for
+// some groups (DR-2).
 void bypass_replay_commit_in_flight(Bench& b) {
   const Group store = at(0xe00, {op(addi(7, 7, 1)), access(sd(5, kBaseReg, 0), 0), op(addi(11, 7, 0)),
                                  op(addi(12, 7, 0)), op(addi(13, 7, 0)), op(addi(14, 7, 0))});
@@ -380,27 +382,36 @@ void bypass_replay_commit_in_flight(Bench& b) {
                                 access(ld(6, kBaseReg, 0), 0), op(add(19, 6, 6))});
   unsigned bypassed = 0;
   unsigned met = 0;
-  for (unsigned delay = 1; delay <= 6 && !b.failed(); delay++) {
-    prepare(b, delay);
-    const Loop loop = run_loop(b, {store, load}, kTraining);
-    bypassed += bypassed_any(b, loop, 1, 4);
-    b.run(delay + 4);
-
-    // Groups with a decline in the cycle they completed, with a commit of
-    // the store's row accepted in that cycle or the one before
-    for (const auto& ids : loop.ids) {
-      const DispatchRecord* producer = b.dispatched(ids[0]);
-      const DispatchRecord* consumer = b.dispatched(ids[1]);
-      if (!producer || !consumer) continue;
-      const uint64_t done = consumer->cycle - 1;
-      const bool declined = b.count_events([&](const Cycle& c) {
-        return c.cycle == done && (c.events.decline_saturated > 0 || c.events.decline_full > 0);
-      }) > 0;
-      bool commit_near = false;
-      for (const auto& [cycle, row] : b.commit_log()) {
-        commit_near |= row == producer->out.row && cycle > producer->cycle && cycle + 1 >= done && cycle <= done;
+  for (unsigned delay = 1; delay <= 3 && !b.failed(); delay++) {
+    for (unsigned gap = 0; gap <= 6 && !b.failed(); gap++) {
+      prepare(b, delay);
+      Loop loop;
+      for (unsigned k = 0; k < kTraining && !b.failed(); k++) {
+        const unsigned producer = b.send(store);
+        b.run(gap);
+        const unsigned consumer = b.send(load);
+        loop.ids.push_back({producer, consumer});
+        wait_dispatch(b, consumer);
       }
-      met += declined && commit_near;
+      bypassed += bypassed_any(b, loop, 1, 4);
+      b.run(delay + 4);
+
+      // Groups with a decline in the cycle they completed, with a commit of
+      // the store's row accepted in that cycle or the one before
+      for (const auto& ids : loop.ids) {
+        const DispatchRecord* producer = b.dispatched(ids[0]);
+        const DispatchRecord* consumer = b.dispatched(ids[1]);
+        if (!producer || !consumer) continue;
+        const uint64_t done = consumer->cycle - 1;
+        const bool declined = b.count_events([&](const Cycle& c) {
+          return c.cycle == done && (c.events.decline_saturated > 0 || c.events.decline_full > 0);
+        }) > 0;
+        bool commit_near = false;
+        for (const auto& [cycle, row] : b.commit_log()) {
+          commit_near |= row == producer->out.row && cycle > producer->cycle && cycle + 1 >= done && cycle <= done;
+        }
+        met += declined && commit_near;
+      }
     }
   }
   b.check(met > 0, "no declined load group met the commit of its producer's row in its completing cycle or the one before");
