@@ -90,6 +90,7 @@ int main(int argc, char** argv) {
   rmr::add_share_tests(tests);
   rmr::add_bypass_tests(tests);
   rmr::add_decline_tests(tests);
+  rmr::add_port_tests(tests);
   if (list) {
     for (const rmr::TestCase& t : tests) std::printf("%s\n", t.name);
     return 0;
