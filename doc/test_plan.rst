@@ -395,10 +395,23 @@ specification fixes around that choice:
   an entry has ``committed`` at least one (and, if a bypass has shared it,
   ``retired`` at least one) at the start of the cycle. Whether a zombie, or an entry freed
   in the same cycle, raises it is left open.
-- ``move_eligible`` is exact, ``move_eliminated`` matches the dispatched
-  bits, and every eligible move that was not eliminated is matched by one
-  pre-decline or decline event, counted no later than the cycle its group
-  completes. A group never completes in a cycle with a decline.
+- ``move_eligible`` is exact and ``move_eliminated`` matches the
+  dispatched bits.
+- The shares of each dispatched group are grouped by root and the roots
+  numbered as the interface specification states. Every root past K and
+  every root naming the register of a lower root must be declined whole.
+  The shares of a root whose register held an entry at the start of the
+  cycle must be accepted in slot order up to 7 less its ``referenced``, or
+  one more when the entry is trimmed in the same cycle, and the other roots
+  must take the entries free at the start of the cycle in number order.
+  ``decline_saturated``, ``decline_full`` and ``decline_ports`` must equal
+  the declines of each cause, and are raised only in the cycle a group
+  completes.
+- A predicted load that was not bypassed hides its value register. Its root
+  is tried with and without a number, as the specification leaves open, a
+  later root that may name its register may be declined, and its shares
+  may count under any cause or none. The moves that read it must not be
+  eliminated.
 - After an exception, ``decode_ready_o`` rises exactly one cycle after the
   copy plus one cycle for each row in flight whose group eliminated a move
   onto a register other than p0.
@@ -420,10 +433,10 @@ next one, by the model and by the directed tests alike.
    * - ``share_chain_past_saturation``
      - with no commit, moves 1 to 7 from one register are eliminated and the
        8th is declined and renamed in the same cycle, which moves a younger
-       share onto the register its source now reads; the next group's move
-       reads the map before the hint is set and is declined too, and a
-       later move is pre-declined by the hint until a trim after a
-       committed overwrite clears it (DR-3, DR-8, SR-5)
+       share onto the register its source now reads; every later move of
+       the register is declined by the buffer with no cycle lost, until a
+       trim after a committed overwrite brings it below the limit (DR-3,
+       DR-8, SR-5)
    * - ``share_restore_between_move_and_redefinition``
      - a restore to a snapshot between a move and the squashed redefinition
        of its source, and one to a snapshot after the redefinition, accepted
@@ -468,10 +481,11 @@ next one, by the model and by the directed tests alike.
        ``decline_mismatch_flush``
      - a decline in the cycle of a resolve and of a mismatch flush
    * - ``decline_commit_frees_entry``
-     - a decline for a full buffer in the cycle a commit frees an entry,
-       after a stale shared hint
+     - a decline for a full buffer in the cycle a commit frees an entry, of
+       a move whose register lost its entry to a trim
    * - ``decline_move_and_bypass``
-     - a declined move and a declined bypass in one group
+     - a move declined for saturation and a bypass of the same register
+       declined for the ports in one group
    * - ``review_p0_bypass_leaves_flight``
      - a p0 bypass whose producer commits while its group waits on a
        nearly empty list: the stall covers the load and the move through it
@@ -506,10 +520,24 @@ next one, by the model and by the directed tests alike.
      - a one-group loop moving from a register that is never rewritten, at
        six µops a cycle with elimination going on past seven moves (DR-8)
    * - ``share_full_counts_group_in_r2``
-     - four free entries and two back-to-back groups of three new roots,
-       where the second group counts the needs of the first while that one
-       completes R2, so two of its moves are pre-declined and none is
-       declined at the buffer
+     - four free entries and two back-to-back groups of three new roots: the
+       first takes three entries as it completes, and the buffer declines
+       two roots of the second for a full buffer in the next cycle
+   * - ``ports_roots_past_limit``
+     - six moves of six registers without entries: the two roots past K = 4
+       are declined with ``decline_ports`` and take registers in slot order
+       in the same cycle, and the others take one entry each
+   * - ``ports_root_past_limit_read_by_move``
+     - a root past the ports read by a younger move of its group, which has
+       the same root and is declined with it, and by the next group
+   * - ``ports_shares_past_counter_limit``
+     - one root shared from five slots with room for three in its entry,
+       beside a second root: the first three shares in slot order are
+       accepted and the last two declined for saturation
+   * - ``ports_one_register_two_names``
+     - x1 and x5 name one shared register, and a group moves from x1, x5
+       and x1: the root of x5 names the register of the lower root and is
+       declined whole, and both shares of x1 are accepted
    * - ``share_rs2_move_after_decline``
      - a move from rs2 shares a register that its group allocates after a
        move declined for saturation, and both registers are released once
@@ -650,8 +678,34 @@ copies, narrow stores read back wide and loads after loads.
        mismatch
    * - ``bypass_exception_buffer_full``
      - same-group pairs with commit held fill all 32 entries with bypass
-       shares and decline or pre-decline the rest, then an exception over
-       every row
+       shares and decline the rest, then an exception over every row
+   * - ``ports_bypass_and_move_one_register``
+     - a trained load and a move of the store's data register in one group:
+       with the move first the bypass names the first root's register and
+       is declined with ``decline_ports``, and with the load first the move
+       is the one declined
+   * - ``ports_bypass_among_roots``
+     - a trained load after moves of four other roots, where its root is the
+       fifth and the load and the move that reads it are declined, and
+       before them, where it is bypassed and the last move's root is the
+       fifth
+   * - ``review_ls1_store_data_allocated``
+     - a load bypassed from a store of its own group whose data register
+       slot 0 allocates, beside a move of that register: the move's root
+       names the load's register and is declined for the ports, and the
+       register takes one entry (LS-1)
+   * - ``review_ls5_bypass_declined_at_limit``
+     - a bypass declined at an entry at the limit sets no bypass bit, so six
+       committed overwrites give six trims with only two retired shares
+       (LS-5)
+   * - ``review_ls6_p0_bypass_numbering``
+     - a load bypassed from ``sd x0`` takes p0 and a move of it too, and the
+       move of the fourth other register is accepted or declined for the
+       ports as the load's numbering is left open (LS-6)
+   * - ``review_ls8_one_port``
+     - two moves of two registers: on the formal build, with one port, the
+       second root is declined for the ports, and on the movelim build both
+       are eliminated (LS-8)
    * - ``bypass_rows_full``
      - a trained load renamed with 41 rows in flight is bypassed from its
        store at age 40 from the commit row

@@ -19,6 +19,7 @@ struct Config {
   unsigned snapshots = 12;
   unsigned share_entries = 32;
   unsigned counter_bits = 3;
+  unsigned share_ports = 4;  // used as min(share_ports, width)
   bool movelim = false;
   bool membyp = false;
 };
@@ -90,10 +91,9 @@ struct Events {
   unsigned move_eligible = 0;
   unsigned move_eliminated = 0;
   unsigned zero_idiom = 0;
-  unsigned predecline_saturated = 0;
-  unsigned predecline_full = 0;
   unsigned decline_saturated = 0;
   unsigned decline_full = 0;
+  unsigned decline_ports = 0;
   bool trim = false;
   bool byp_predicted = false;
   bool byp_made = false;

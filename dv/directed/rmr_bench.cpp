@@ -375,10 +375,9 @@ void Bench::sample(Cycle& c) {
   e.move_eligible = top.event_move_eligible_o;
   e.move_eliminated = top.event_move_eliminated_o;
   e.zero_idiom = top.event_zero_idiom_o;
-  e.predecline_saturated = top.event_predecline_saturated_o;
-  e.predecline_full = top.event_predecline_full_o;
   e.decline_saturated = top.event_decline_saturated_o;
   e.decline_full = top.event_decline_full_o;
+  e.decline_ports = top.event_decline_ports_o;
   e.trim = bit(flags, 0);
   e.byp_predicted = bit(flags, 1);
   e.byp_made = bit(flags, 2);

@@ -38,6 +38,7 @@ bool build_config(const std::string& name, rmr::Config& cfg) {
     cfg.rob_rows = 4;
     cfg.snapshots = 2;
     cfg.share_entries = 4;
+    cfg.share_ports = 1;
     cfg.movelim = true;
     cfg.membyp = true;
     return true;

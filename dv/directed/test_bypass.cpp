@@ -345,7 +345,7 @@ void bypass_exception_buffer_full(Bench& b) {
   run_loop(b, {pair}, kTraining);
   commit_everything(b);
 
-  auto full = [](const Cycle& c) { return c.events.decline_full > 0 || c.events.predecline_full > 0; };
+  auto full = [](const Cycle& c) { return c.events.decline_full > 0; };
   const unsigned declines = b.count_events(full);
   for (unsigned k = 0; k < 45; k++) b.send(pair);
   unsigned fullest = 0;
@@ -361,7 +361,7 @@ void bypass_exception_buffer_full(Bench& b) {
   text << "share_used reached " << fullest << " with every row holding a bypass, expected "
        << b.cfg().share_entries;
   b.check(fullest == b.cfg().share_entries, text.str());
-  b.check(b.count_events(full) > declines, "no bypass was declined or pre-declined for a full buffer");
+  b.check(b.count_events(full) > declines, "no bypass was declined for a full buffer");
 
   b.exception();
   observe_recovery(b);

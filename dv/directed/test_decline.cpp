@@ -460,19 +460,19 @@ void decline_mismatch_flush(Bench& b) {
 }
 
 // FULL BUFFER
-// x8 keeps a mapping written by an accepted share, with the shared hint,
-// after its entry has been trimmed away. The buffer is then filled with 32
+// x8 keeps a mapping written by an accepted share after its entry has been
+// trimmed away. The buffer is then filled with 32
 // shared registers in flight, three pairs to a group.
 struct FullBuffer {
-  unsigned hinted = 0;      // register of x8
+  unsigned x8_register = 0;  // shared once, its entry trimmed away
   unsigned first_fill = 0;  // first group of the fill
 };
 
 FullBuffer fill_buffer(Bench& b) {
   FullBuffer full;
-  const auto hint = send_all(b, {{{addi(5, 0, 1)}, {mv(8, 5)}, {addi(5, 0, 2)}}});
-  full.hinted = hint[0].out.slot[0].rd.preg;
-  b.check(hint[0].out.slot[1].move_elim, "the move that sets the shared hint was not eliminated");
+  const auto shared = send_all(b, {{{addi(5, 0, 1)}, {mv(8, 5)}, {addi(5, 0, 2)}}});
+  full.x8_register = shared[0].out.slot[0].rd.preg;
+  b.check(shared[0].out.slot[1].move_elim, "the move that shares x5's register with x8 was not eliminated");
   commit_everything(b);
   b.run(4);
   std::ostringstream trimmed;
@@ -497,8 +497,8 @@ FullBuffer fill_buffer(Bench& b) {
 }
 
 // A commit accepted with the group frees two entries at the end of the
-// cycle the group completes, too late for it: its move of x8, which the
-// shared hint let through, is declined for a full buffer. The next group's
+// cycle the group completes, too late for it: its move of x8, whose
+// register lost its entry to a trim, is declined for a full buffer. The next group's
 // move takes a freed entry.
 void decline_commit_frees_entry(Bench& b) {
   if (!needs_sharing(b)) return;
@@ -520,16 +520,18 @@ void decline_commit_frees_entry(Bench& b) {
   expect_prompt(b, next, "move after the freeing commit");
   expect_declines(b, id, 0, 1, "decline beside a commit that frees entries");
   expect_move(b, id, 0, false, "decline beside a commit that frees entries");
-  expect_reads(b, id, 0, full.hinted, "decline beside a commit that frees entries");
+  expect_reads(b, id, 0, full.x8_register, "decline beside a commit that frees entries");
   expect_reads(b, id, 1, rd_of(b, id, 0), "decline beside a commit that frees entries");
   expect_move(b, next, 0, true, "move after the freeing commit");
-  expect_reads(b, next, 0, full.hinted, "move after the freeing commit");
+  expect_reads(b, next, 0, full.x8_register, "move after the freeing commit");
 }
 
 // SHARED LOAD
 // Four moves in the store group and four in the load group share x7's
-// register, so the fourth move of the load group and the bypass that comes
-// after it are declined together, in the cycle the group completes.
+// register, so the fourth move of the load group is declined for
+// saturation. The bypass after it takes the same register, which the root
+// of the moves already names, so it is declined for the ports in the same
+// cycle.
 void decline_move_and_bypass(Bench& b) {
   b.check(b.cfg().movelim && b.cfg().membyp, "this test needs the default build");
   if (b.failed()) return;
@@ -558,9 +560,11 @@ void decline_move_and_bypass(Bench& b) {
     const uint64_t done = completed(b, id);
     const bool bypass_declined =
         b.count_events([&](const Cycle& c) { return c.cycle == done && c.events.byp_declined; }) > 0;
-    const unsigned declines = events_at(b, done, &Events::decline_saturated);
+    const unsigned saturated = events_at(b, done, &Events::decline_saturated);
+    const unsigned ports = events_at(b, done, &Events::decline_ports);
     const DispatchRecord* d = b.dispatched(id);
-    if (bypass_declined && declines >= 2 && d && !d->out.slot[3].move_elim && !d->out.slot[4].byp_load) {
+    if (bypass_declined && saturated == 1 && ports == 1 && d && !d->out.slot[3].move_elim &&
+        !d->out.slot[4].byp_load) {
       both++;
       late += done != r2_entry(b, id);
     }

@@ -95,17 +95,146 @@ std::pair<unsigned, unsigned> train(Bench& b, const Group& store, const Group& l
   return last;
 }
 
+unsigned ports_of(Bench& b) { return std::min(b.cfg().share_ports, b.cfg().width); }
+
+struct Declines {
+  unsigned saturated = 0;
+  unsigned full = 0;
+  unsigned ports = 0;
+};
+
+void expect_declines(Bench& b, unsigned group, const Declines& wanted, const std::string& what) {
+  const uint64_t done = completed(b, group);
+  const Declines seen{events_at(b, done, &Events::decline_saturated), events_at(b, done, &Events::decline_full),
+                      events_at(b, done, &Events::decline_ports)};
+  std::ostringstream text;
+  text << what << ": expected decline_saturated, decline_full and decline_ports " << wanted.saturated << ", "
+       << wanted.full << " and " << wanted.ports << " in the cycle " << group_name(group) << " completed, seen "
+       << seen.saturated << ", " << seen.full << " and " << seen.ports;
+  b.check(seen.saturated == wanted.saturated && seen.full == wanted.full && seen.ports == wanted.ports, text.str());
+}
+
+// Gives x1 to x6 registers of their own, with no entry.
+void define_sources(Bench& b) {
+  send_all(b, {{{addi(1, 0, 11)}, {addi(2, 0, 12)}, {addi(3, 0, 13)}, {addi(4, 0, 14)}, {addi(5, 0, 15)},
+                {addi(6, 0, 16)}}});
+  b.run(2);
+}
+
+unsigned rd_of(Bench& b, unsigned group, unsigned slot) {
+  const DispatchRecord* record = b.dispatched(group);
+  return record ? record->out.slot[slot].rd.preg : 0;
+}
+
 // TESTS
 
+// Six moves from six registers without entries. The roots past K are
+// declined whole, the others take one new entry each, and the declined
+// moves take registers in slot order in the same cycle.
+void ports_roots_past_limit(Bench& b) {
+  if (!needs_moves(b)) return;
+  scripted(b);
+  const unsigned ports = ports_of(b);
+  b.check(ports < b.cfg().width, "this test needs fewer ports than slots");
+  define_sources(b);
+  if (b.failed()) return;
+  const unsigned id = b.send({{mv(20, 1)}, {mv(21, 2)}, {mv(22, 3)}, {mv(23, 4)}, {mv(24, 5)}, {mv(25, 6)}});
+  const unsigned reader = b.send({{add(26, 24, 25)}, {add(27, 20, 23)}});
+  wait_dispatch(b, reader);
+  b.run(2);
+  if (b.failed()) return;
+  const std::string what = "six roots";
+  for (unsigned slot = 0; slot < 6; slot++) expect_elim(b, id, slot, slot < ports, what);
+  expect_declines(b, id, {0, 0, 6 - ports}, what);
+  expect_used(b, ports, what);
+  const DispatchRecord* d = b.dispatched(reader);
+  if (d) {
+    b.check(d->out.slot[0].rs1.preg == rd_of(b, id, 4) && d->out.slot[0].rs2.preg == rd_of(b, id, 5),
+            what + ": the next group does not read the registers of the declined moves");
+  }
+  for (unsigned slot = ports + 1; slot < 6; slot++) {
+    b.check(rd_of(b, id, slot) == rd_of(b, id, slot - 1) + 1, what + ": the declined moves do not take registers in "
+                                                                      "slot order");
+  }
+}
+
+// A root past the ports read by younger moves of its group: a move through
+// the declined move has its root and a later rank, so it is declined too and
+// reads the declined move's register, as does an add.
+void ports_root_past_limit_read_by_move(Bench& b) {
+  if (!needs_moves(b)) return;
+  scripted(b);
+  const unsigned ports = ports_of(b);
+  b.check(ports + 2 <= b.cfg().width, "this test needs two slots past the ports");
+  define_sources(b);
+  if (b.failed()) return;
+  Group group;
+  for (unsigned k = 0; k < ports; k++) group.push_back({mv(20 + k, 1 + k)});
+  group.push_back({mv(28, 5)});
+  group.push_back({mv(29, 28)});
+  const unsigned id = b.send(group);
+  const unsigned reader = b.send({{add(26, 28, 29)}});
+  wait_dispatch(b, reader);
+  b.run(2);
+  if (b.failed()) return;
+  const std::string what = "root past the ports read by a younger move";
+  for (unsigned slot = 0; slot < ports; slot++) expect_elim(b, id, slot, true, what);
+  expect_elim(b, id, ports, false, what);
+  expect_elim(b, id, ports + 1, false, what);
+  expect_declines(b, id, {0, 0, 2}, what);
+  const DispatchRecord* d = b.dispatched(id);
+  if (d) {
+    const DispatchSlot& through = d->out.slot[ports + 1];
+    b.check(through.rs1.preg == d->out.slot[ports].rd.preg && through.rd.preg == d->out.slot[ports].rd.preg + 1,
+            what + ": the move through the declined move does not read its register or take the next one");
+  }
+  const DispatchRecord* r = b.dispatched(reader);
+  if (r && d) {
+    b.check(r->out.slot[0].rs1.preg == d->out.slot[ports].rd.preg &&
+                r->out.slot[0].rs2.preg == d->out.slot[ports + 1].rd.preg,
+            what + ": the next group does not read the declined moves' registers");
+  }
+}
+
+// One root shared from five slots of a group while its entry has room for
+// three, beside a second root. The shares of the first root are accepted in
+// slot order up to the limit and the last two declined for saturation.
+void ports_shares_past_counter_limit(Bench& b) {
+  if (!needs_moves(b)) return;
+  scripted(b);
+  define_sources(b);
+  const auto setup = send_all(b, {{{mv(20, 1)}, {mv(21, 1)}, {mv(22, 1)}, {mv(23, 1)}}});
+  b.run(2);
+  if (b.failed()) return;
+  expect_used(b, 1, "x1 shared four times");
+  const unsigned id = b.send({{mv(24, 1)}, {mv(25, 1)}, {mv(26, 2)}, {mv(27, 1)}, {mv(28, 1)}, {mv(29, 1)}});
+  const unsigned reader = b.send({{add(30, 28, 29)}});
+  wait_dispatch(b, reader);
+  b.run(2);
+  if (b.failed()) return;
+  const std::string what = "five shares of one root with room for three";
+  for (unsigned slot : {0u, 1u, 2u, 3u}) expect_elim(b, id, slot, true, what);
+  expect_elim(b, id, 4, false, what);
+  expect_elim(b, id, 5, false, what);
+  expect_declines(b, id, {2, 0, 0}, what);
+  expect_used(b, 2, what);
+  const DispatchRecord* r = b.dispatched(reader);
+  if (r) {
+    b.check(r->out.slot[0].rs1.preg == rd_of(b, id, 4) && r->out.slot[0].rs2.preg == rd_of(b, id, 5),
+            what + ": the next group does not read the declined moves' registers");
+  }
+  (void)setup;
+}
+
 // x1 and x5 name one register with an entry, through an earlier accepted
-// share. A group moves from both, three shares where the counter has room
-// for two, so the shares of the register are declined in slot order
-// whichever architectural register each one reads.
+// share. A group moves from x1, x5 and x1 again: the root of x5 comes second
+// and names the register of the first, so it is declined whole, and both
+// shares of x1 fit under the limit.
 void ports_one_register_two_names(Bench& b) {
   if (!needs_moves(b)) return;
   scripted(b);
   const auto setup = send_all(b, {{{addi(1, 0, 5)}, {mv(5, 1)}},
-                                  {{mv(21, 1)}, {mv(22, 1)}, {mv(23, 5)}, {mv(24, 5)}}});
+                                  {{mv(21, 1)}, {mv(22, 1)}, {mv(23, 1)}, {mv(24, 1)}}});
   b.run(2);
   if (b.failed()) return;
   const unsigned preg = setup[0].out.slot[0].rd.preg;
@@ -116,63 +245,280 @@ void ports_one_register_two_names(Bench& b) {
   wait_dispatch(b, id);
   b.run(2);
   if (b.failed()) return;
-  const std::string what = "two names of one register past the limit";
+  const std::string what = "two names of one register";
   expect_elim(b, id, 0, true, what);
-  expect_elim(b, id, 1, true, what);
-  expect_elim(b, id, 2, false, what);
-  const uint64_t done = completed(b, id);
-  std::ostringstream text;
-  text << what << ": decline_saturated " << events_at(b, done, &Events::decline_saturated) << ", expected 1";
-  b.check(events_at(b, done, &Events::decline_saturated) == 1, text.str());
+  expect_elim(b, id, 1, false, what);
+  expect_elim(b, id, 2, true, what);
+  expect_declines(b, id, {0, 0, 1}, what);
   const DispatchRecord* d = b.dispatched(id);
   if (d) {
-    b.check(d->out.slot[1].rd.preg == preg && d->out.slot[2].rs1.preg == preg,
+    b.check(d->out.slot[1].rs1.preg == preg && d->out.slot[2].rd.preg == preg,
             what + ": the moves do not read the register that x1 and x5 name");
-    b.check(d->out.slot[3].rs1.preg == d->out.slot[2].rd.preg && d->out.slot[3].rs2.preg == preg,
-            what + ": the add does not read the declined move's register and the shared one");
+    b.check(d->out.slot[3].rs1.preg == preg && d->out.slot[3].rs2.preg == d->out.slot[1].rd.preg,
+            what + ": the add does not read the shared register and the declined move's register");
   }
   expect_used(b, 1, what);
 }
 
 // A trained load takes its store's data register, which a move of the same
-// group also shares, while the register has no entry. Both shares meet on
-// one register, which takes one entry with both counted.
+// group also shares. With the move first, the bypass is the second root
+// and names the first root's register, so it is declined whole. With the
+// load first, the move is the one declined and the load is bypassed.
 void ports_bypass_and_move_one_register(Bench& b) {
   if (!needs_both(b)) return;
-  const Group store = at(0xf00, {{addi(5, 5, 1)}, access(sd(5, kBase, 0))});
-  const Group load = at(0xf20, {{mv(20, 5)}, access(ld(6, kBase, 0)), {add(21, 6, 20)}});
-  unsigned both = 0;
-  for (unsigned k = 0; k < 12 && !b.failed(); k++) {
-    const auto ids = train(b, store, load, 1);
-    const DispatchRecord* s = b.dispatched(ids.first);
-    const DispatchRecord* l = b.dispatched(ids.second);
-    if (!s || !l || !l->out.slot[1].byp_load) continue;
-    const unsigned value = s->out.slot[1].rs2.preg;
+  for (const bool load_first : {false, true}) {
+    const uint32_t pc = load_first ? 0xf40 : 0xf00;
+    const Group store = at(pc, {{addi(5, 5, 1)}, access(sd(5, kBase, 0))});
+    const Group load = load_first ? at(pc + 0x20, {access(ld(6, kBase, 0)), {mv(20, 5)}, {add(21, 6, 20)}})
+                                  : at(pc + 0x20, {{mv(20, 5)}, access(ld(6, kBase, 0)), {add(21, 6, 20)}});
+    const unsigned load_slot = load_first ? 0 : 1;
+    const unsigned move_slot = load_first ? 1 : 0;
+    const std::string what = load_first ? "load before the move" : "move before the load";
+    unsigned predicted = 0;
+    for (unsigned k = 0; k < 12 && !b.failed(); k++) {
+      const auto ids = train(b, store, load, 1);
+      const DispatchRecord* s = b.dispatched(ids.first);
+      const DispatchRecord* l = b.dispatched(ids.second);
+      if (!s || !l) continue;
+      const uint64_t done = l->cycle - 1;
+      if (!flag_at(b, done, &Events::byp_predicted)) continue;
+      predicted++;
+      const unsigned value = s->out.slot[1].rs2.preg;
+      const DispatchSlot& mover = l->out.slot[move_slot];
+      const DispatchSlot& loader = l->out.slot[load_slot];
+      std::ostringstream text;
+      text << what << ", iteration " << k << ": move_elim " << mover.move_elim << " on p" << mover.rd.preg
+           << ", byp_load " << loader.byp_load << " on p" << loader.rd.preg << ", decline_ports "
+           << events_at(b, done, &Events::decline_ports) << "; expected only the "
+           << (load_first ? "load" : "move") << " on the store's data register p" << value
+           << " and one decline for the ports";
+      const bool move_shares = mover.move_elim && mover.rd.preg == value;
+      const bool load_shares = loader.byp_load && loader.rd.preg == value;
+      b.check(move_shares == !load_first && load_shares == load_first &&
+                  events_at(b, done, &Events::decline_ports) == 1,
+              text.str());
+    }
     std::ostringstream text;
-    text << "iteration " << k << ": the move takes p" << l->out.slot[0].rd.preg << " and the load p"
-         << l->out.slot[1].rd.preg << ", expected both on the store's data register p" << value;
-    b.check(l->out.slot[0].move_elim && l->out.slot[0].rd.preg == value && l->out.slot[1].rd.preg == value,
+    text << what << ": " << predicted << " load groups predicted, expected at least 6";
+    b.check(predicted >= 6, text.str());
+  }
+}
+
+// A trained load among the roots: the load in slot 4 after moves of four
+// other roots, so that its root is the fifth, and then in slot 0 with four
+// moves after it, so that the last move's root is the fifth.
+void ports_bypass_among_roots(Bench& b) {
+  if (!needs_both(b)) return;
+  const unsigned ports = ports_of(b);
+  b.check(ports == 4, "this test is scripted for four ports");
+  if (b.failed()) return;
+  define_sources(b);
+  commit_everything(b);
+  for (const bool load_first : {false, true}) {
+    const uint32_t pc = load_first ? 0xfc0 : 0xf80;
+    const Group store = at(pc, {{addi(7, 7, 1)}, access(sd(7, kBase, 0))});
+    const Group load =
+        load_first
+            ? at(pc + 0x20, {access(ld(8, kBase, 0)), {mv(20, 1)}, {mv(21, 2)}, {mv(22, 3)}, {mv(23, 4)}, {mv(24, 8)}})
+            : at(pc + 0x20, {{mv(20, 1)}, {mv(21, 2)}, {mv(22, 3)}, {mv(23, 4)}, access(ld(8, kBase, 0)), {mv(24, 8)}});
+    const std::string what = load_first ? "bypass as the first root" : "bypass as the fifth root";
+    unsigned predicted = 0;
+    for (unsigned k = 0; k < 12 && !b.failed(); k++) {
+      const auto ids = train(b, store, load, 1);
+      const DispatchRecord* s = b.dispatched(ids.first);
+      const DispatchRecord* l = b.dispatched(ids.second);
+      if (!s || !l) continue;
+      const uint64_t done = l->cycle - 1;
+      if (!flag_at(b, done, &Events::byp_predicted)) continue;
+      predicted++;
+      const unsigned value = s->out.slot[1].rs2.preg;
+      const DispatchSlot* slot = l->out.slot.data();
+      std::ostringstream text;
+      text << what << ", iteration " << k << ": ";
+      if (load_first) {
+        // Roots: the load with the move of x8, then x1 to x4, of which x4 is fifth
+        const bool ok = slot[0].byp_load && slot[0].rd.preg == value && slot[5].move_elim &&
+                        slot[5].rd.preg == value && slot[1].move_elim && slot[2].move_elim && slot[3].move_elim &&
+                        !slot[4].move_elim && events_at(b, done, &Events::decline_ports) == 1;
+        text << "expected the load bypassed with the move of x8 and the moves of x1 to x3 eliminated, the move of "
+             << "x4 declined for the ports; seen byp_load " << slot[0].byp_load << ", move_elim " << slot[1].move_elim
+             << slot[2].move_elim << slot[3].move_elim << slot[4].move_elim << slot[5].move_elim << ", decline_ports "
+             << events_at(b, done, &Events::decline_ports);
+        b.check(ok, text.str());
+      } else {
+        // Roots: x1 to x4, then the load with the move of x8, which is fifth
+        const bool ok = slot[0].move_elim && slot[1].move_elim && slot[2].move_elim && slot[3].move_elim &&
+                        !slot[4].byp_load && !slot[5].move_elim && slot[5].rs1.preg == slot[4].rd.preg &&
+                        flag_at(b, done, &Events::byp_declined) && events_at(b, done, &Events::decline_ports) == 2;
+        text << "expected the moves of x1 to x4 eliminated, and the load and the move reading it declined for the "
+             << "ports; seen move_elim " << slot[0].move_elim << slot[1].move_elim << slot[2].move_elim
+             << slot[3].move_elim << ", byp_load " << slot[4].byp_load << ", move_elim " << slot[5].move_elim
+             << ", decline_ports " << events_at(b, done, &Events::decline_ports);
+        b.check(ok, text.str());
+      }
+    }
+    std::ostringstream text;
+    text << what << ": " << predicted << " load groups predicted, expected at least 6";
+    b.check(predicted >= 6, text.str());
+  }
+}
+
+// REVIEW CASES
+
+// LS-1. A store of the group whose data register slot 0 allocates is the
+// producer of the group's load, and a move of the group reads the same
+// register. The load's root comes first and names the register of slot 0's
+// root, so the move is declined for the ports and the register takes one
+// entry.
+void review_ls1_store_data_allocated(Bench& b) {
+  if (!needs_both(b)) return;
+  const Group group = at(0xe40, {{add(5, 3, 4)}, access(sd(5, kBase, 8)), access(ld(6, kBase, 8)), {mv(7, 5)}});
+  unsigned predicted = 0;
+  for (unsigned k = 0; k < 12 && !b.failed(); k++) {
+    const auto ids = train(b, {{addi(3, 3, 1)}}, group, 1);
+    const DispatchRecord* d = b.dispatched(ids.second);
+    if (!d) continue;
+    const uint64_t done = d->cycle - 1;
+    if (!flag_at(b, done, &Events::byp_predicted)) continue;
+    predicted++;
+    const DispatchSlot* slot = d->out.slot.data();
+    std::ostringstream text;
+    text << "iteration " << k << ": expected the load bypassed onto slot 0's p" << slot[0].rd.preg
+         << " and the move declined for the ports; seen byp_load " << slot[2].byp_load << " on p" << slot[2].rd.preg
+         << ", move_elim " << slot[3].move_elim << " on p" << slot[3].rd.preg << ", decline_ports "
+         << events_at(b, done, &Events::decline_ports);
+    b.check(slot[2].byp_load && slot[2].rd.preg == slot[0].rd.preg && !slot[3].move_elim &&
+                slot[3].rd.preg != slot[0].rd.preg && events_at(b, done, &Events::decline_ports) == 1,
             text.str());
-    both++;
   }
   std::ostringstream text;
-  text << both << " load groups bypassed beside a move of the same register, expected at least 6";
-  b.check(both >= 6, text.str());
+  text << predicted << " load groups predicted, expected at least 6";
+  b.check(predicted >= 6, text.str());
 
-  // One more iteration with no commit. The register of the iteration
-  // before keeps its entry, because x20 and x6 still name it.
+  // The pair held in flight keeps one entry
   scripted(b);
-  const auto held = send_all(b, {store, load});
+  const auto held = send_all(b, {{{addi(3, 3, 1)}}, group});
   b.run(3);
+  if (!b.failed() && held[1].out.slot[2].byp_load) expect_used(b, 1, "store data register allocated by the group");
+}
+
+// LS-5. A bypass offered to an entry at the limit is declined, and must not
+// set the entry's bypass bit. The entry then trims on committed alone: six
+// committed overwrites give six trims although only two commits retired a
+// share.
+void review_ls5_bypass_declined_at_limit(Bench& b) {
+  if (!needs_both(b)) return;
+  const Group store = at(0xd80, {access(sd(1, kBase, 16))});
+  const Group load = at(0xda0, {access(ld(6, kBase, 16))});
+  unsigned predicted = 0;
+  for (unsigned k = 0; k < 10 && !b.failed(); k++) {
+    const auto ids = train(b, store, load, 1);
+    const DispatchRecord* l = b.dispatched(ids.second);
+    predicted += l && flag_at(b, l->cycle - 1, &Events::byp_predicted);
+  }
+  b.check(predicted >= 4, "the load was predicted in fewer than four of ten iterations");
+  scripted(b);
+  send_all(b, {{{addi(6, 0, 0)}, {addi(1, 0, 3)}}});
+  commit_everything(b);
+  b.run(8);
+  expect_used(b, 0, "before the shares of x1");
   if (b.failed()) return;
-  if (held[1].out.slot[1].byp_load) expect_used(b, 2, "a move and a bypass of one register in flight");
+
+  // Seven shares, then the store and the load of the trained pair
+  const auto d = send_all(b, {{{mv(20, 1)}, {mv(21, 1)}, {mv(22, 1)}, {mv(23, 1)}, {mv(24, 1)}, {mv(25, 1)}},
+                              {{mv(26, 1)}},
+                              store,
+                              load});
+  b.run(2);
+  if (b.failed()) return;
+  const uint64_t done = d[3].cycle - 1;
+  std::ostringstream declined;
+  declined << "load at the limit: expected byp_predicted and byp_declined with one decline for saturation, seen "
+           << flag_at(b, done, &Events::byp_predicted) << ", " << flag_at(b, done, &Events::byp_declined) << " and "
+           << events_at(b, done, &Events::decline_saturated);
+  b.check(flag_at(b, done, &Events::byp_predicted) && flag_at(b, done, &Events::byp_declined) &&
+              events_at(b, done, &Events::decline_saturated) == 1 && !d[3].out.slot[0].byp_load,
+          declined.str());
+
+  // Six overwrites committed in one request
+  const auto c = send_all(b, {{{addi(20, 0, 1)}, {addi(21, 0, 1)}, {addi(22, 0, 1)}, {addi(23, 0, 1)},
+                               {addi(24, 0, 1)}, {addi(25, 0, 1)}}});
+  (void)c;
+  commit_everything(b);
+  b.run(20);
+  if (b.failed()) return;
+  uint64_t last_commit = 0;
+  for (const auto& [cycle, row] : b.commit_log()) last_commit = std::max(last_commit, cycle);
+  const unsigned trims =
+      b.count_events([&](const Cycle& cycle) { return cycle.events.trim && cycle.cycle >= last_commit; });
+  std::ostringstream text;
+  text << trims << " trims after the six overwrites committed, expected 6";
+  b.check(trims == 6, text.str());
+}
+
+// LS-6. A load bypassed from a store of x0 takes p0, and whether it holds
+// a root number is left open, so the fourth move after it is either the
+// fourth or the fifth root. A move that reads the load is mapped to p0.
+void review_ls6_p0_bypass_numbering(Bench& b) {
+  if (!needs_both(b)) return;
+  define_sources(b);
+  commit_everything(b);
+  const Group store = at(0xe80, {access(sd(0, kBase, 24))});
+  const Group load = at(0xea0, {access(ld(6, kBase, 24)), {mv(20, 1)}, {mv(21, 2)}, {mv(22, 3)}, {mv(23, 4)},
+                                {mv(24, 6)}});
+  unsigned bypassed = 0;
+  for (unsigned k = 0; k < 12 && !b.failed(); k++) {
+    const auto ids = train(b, store, load, 1);
+    const DispatchRecord* l = b.dispatched(ids.second);
+    if (!l || !l->out.slot[0].byp_load) continue;
+    bypassed++;
+    const DispatchSlot* slot = l->out.slot.data();
+    const uint64_t done = l->cycle - 1;
+    const unsigned ports = events_at(b, done, &Events::decline_ports);
+    std::ostringstream text;
+    text << "iteration " << k << ": expected the load and the move of x6 on p0, the moves of x1 to x3 eliminated, "
+         << "and the move of x4 either eliminated or declined for the ports; seen load p" << slot[0].rd.preg
+         << ", move_elim " << slot[1].move_elim << slot[2].move_elim << slot[3].move_elim << slot[4].move_elim
+         << slot[5].move_elim << ", move of x6 on p" << slot[5].rd.preg << ", decline_ports " << ports;
+    b.check(slot[0].rd.preg == 0 && slot[5].move_elim && slot[5].rd.preg == 0 && slot[1].move_elim &&
+                slot[2].move_elim && slot[3].move_elim && slot[4].move_elim == (ports == 0) && ports <= 1,
+            text.str());
+  }
+  std::ostringstream text;
+  text << bypassed << " loads bypassed from p0, expected at least 6";
+  b.check(bypassed >= 6, text.str());
+}
+
+// LS-8. The formal build has one share port, so a group of two moves from
+// two registers declines the second root.
+void review_ls8_one_port(Bench& b) {
+  if (!needs_moves(b)) return;
+  scripted(b);
+  send_all(b, {{{addi(1, 0, 5)}, {addi(2, 0, 6)}}});
+  b.run(2);
+  const unsigned id = b.send({{mv(3, 1)}, {mv(1, 2)}});
+  wait_dispatch(b, id);
+  b.run(2);
+  if (b.failed()) return;
+  const std::string what = "two roots and " + std::to_string(ports_of(b)) + " port";
+  expect_elim(b, id, 0, true, what);
+  expect_elim(b, id, 1, ports_of(b) >= 2, what);
+  expect_declines(b, id, {0, 0, ports_of(b) >= 2 ? 0u : 1u}, what);
 }
 
 }  // namespace
 
 void add_port_tests(std::vector<TestCase>& tests) {
+  tests.push_back({"ports_roots_past_limit", ports_roots_past_limit, true});
+  tests.push_back({"ports_root_past_limit_read_by_move", ports_root_past_limit_read_by_move, true});
+  tests.push_back({"ports_shares_past_counter_limit", ports_shares_past_counter_limit, true});
   tests.push_back({"ports_one_register_two_names", ports_one_register_two_names, true});
   tests.push_back({"ports_bypass_and_move_one_register", ports_bypass_and_move_one_register, true});
+  tests.push_back({"ports_bypass_among_roots", ports_bypass_among_roots, true});
+  tests.push_back({"review_ls1_store_data_allocated", review_ls1_store_data_allocated, true});
+  tests.push_back({"review_ls5_bypass_declined_at_limit", review_ls5_bypass_declined_at_limit, true});
+  tests.push_back({"review_ls6_p0_bypass_numbering", review_ls6_p0_bypass_numbering, true});
+  tests.push_back({"review_ls8_one_port", review_ls8_one_port, false});
 }
 
 }  // namespace rmr

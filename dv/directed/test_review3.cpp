@@ -92,8 +92,7 @@ void commit_one_and_expect(Bench& b, unsigned expected_free, const std::string& 
 }
 
 // An allocation and seven shares on distinct sinks leave referenced at its
-// limit. No commit can overwrite one of these mappings, so no trim lowers it,
-// and no decline has set the saturation hint.
+// limit. No commit can overwrite one of these mappings, so no trim lowers it.
 unsigned saturate(Bench& b, unsigned source, int value) {
   Group first = {op(addi(source, 0, value))};
   for (unsigned i = 0; i < 5; i++) first.push_back(op(mv(kFirstSink + i, source)));

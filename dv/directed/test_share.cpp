@@ -173,24 +173,19 @@ void share_chain_past_saturation(Bench& b) {
           << d[1].cycle + 1;
   b.check(d[2].cycle == d[1].cycle + 1, no_cost.str());
 
-  // The group's own shares took p past the limit, so that decline sets no
-  // hint. The next move from p finds the entry at the limit and is declined
-  // again, which sets the hint as the group completes. The group behind it
-  // read the map in that same cycle, so its move is declined as well, and
-  // the hint keeps the move of the group after that off the buffer.
+  // Every later move from p finds the entry at the limit and is declined by
+  // the buffer in the cycle its group completes.
   expect_rd(b, d[3], 0, false, p + 3);
   expect_rd(b, d[4], 1, false, p + 6);
   expect_rd(b, d[5], 0, false, p + 7);
   const unsigned declined = sum_all(b, &Events::decline_saturated);
   std::ostringstream decline;
-  decline << "expected three declines for saturation, seen " << declined << " and "
+  decline << "expected four declines for saturation, seen " << declined << " and "
           << sum_all(b, &Events::decline_full) << " for a full buffer";
-  b.check(declined == 3 && sum_all(b, &Events::decline_full) == 0, decline.str());
-  const unsigned hinted = sum_all(b, &Events::predecline_saturated);
-  b.check(hinted == 1, "expected one pre-decline by the saturation hint, seen " + std::to_string(hinted));
+  b.check(declined == 4 && sum_all(b, &Events::decline_full) == 0, decline.str());
   b.check(d[3].cycle == d[2].cycle + 1, "the decline of the move from p at the limit cost a cycle");
   b.check(d[4].cycle == d[3].cycle + 1 && d[5].cycle == d[4].cycle + 1,
-          "the groups after the hint was set were not dispatched back to back");
+          "the groups after the declines were not dispatched back to back");
   b.check(sum_all(b, &Events::move_eliminated) == 8, "expected eight eliminated moves");
   expect_share_used(b, 2, "with p and the add's register shared");
 
@@ -200,7 +195,7 @@ void share_chain_past_saturation(Bench& b) {
   settle(b);
   b.check(!after.out.slot[0].move_elim, "a ninth live mapping of p was made");
 
-  // An overwrite of x2 commits, a trim brings p below the limit and clears the hint
+  // An overwrite of x2 commits and a trim brings p below the limit
   wait_dispatch(b, b.send({{addi(2, 2, 1)}}));
   commit_everything(b);
   b.run(4);
@@ -307,7 +302,7 @@ void share_exception_buffer_full(Bench& b) {
     }
   }
   expect_share_used(b, entries, "with the buffer full");
-  const unsigned full = sum_all(b, &Events::predecline_full) + sum_all(b, &Events::decline_full);
+  const unsigned full = sum_all(b, &Events::decline_full);
   b.check(full == rows * 3 - entries, "the moves past a full buffer were not declined for a full buffer");
 
   // Exception on the oldest µop, with every entry in use
@@ -400,8 +395,8 @@ void share_move_from_p0(Bench& b) {
   const unsigned eliminated = sum_all(b, &Events::move_eliminated);
   b.check(eliminated == (cfg.movelim ? moves : 0u),
           "expected " + std::to_string(moves) + " eliminated moves, seen " + std::to_string(eliminated));
-  const unsigned declines = sum_all(b, &Events::predecline_saturated) + sum_all(b, &Events::predecline_full) +
-                            sum_all(b, &Events::decline_saturated) + sum_all(b, &Events::decline_full);
+  const unsigned declines = sum_all(b, &Events::decline_saturated) + sum_all(b, &Events::decline_full) +
+                            sum_all(b, &Events::decline_ports);
   b.check(declines == 0, "a move from p0 was declined");
   if (cfg.movelim) expect_share_used(b, 1, "with only the register of x20 shared");
 }
@@ -448,10 +443,9 @@ void share_decline_replay(Bench& b) {
   b.check(b.dispatched(declined) == nullptr, "the group completed without a spare for its offered share");
   std::ostringstream seen;
   b.count_events([&](const Cycle& c) {
-    if (c.events.decline_saturated || c.events.decline_full || c.events.predecline_saturated ||
-        c.events.predecline_full) {
+    if (c.events.decline_saturated || c.events.decline_full || c.events.decline_ports) {
       seen << " cycle " << c.cycle << " decline " << c.events.decline_saturated << "/" << c.events.decline_full
-           << " pre-decline " << c.events.predecline_saturated << "/" << c.events.predecline_full << ";";
+           << "/" << c.events.decline_ports << ";";
     }
     return false;
   });
@@ -754,10 +748,8 @@ void share_loop_source_never_rewritten(Bench& b) {
   std::printf("FIGURE move_loop_eliminated %u/%u\n", eliminated, eligible);
   std::printf("FIGURE move_loop_trims %u\n", trims);
   std::printf("FIGURE move_loop_declines %u\n", sum_between(b, &Events::decline_saturated, start, start + window - 1) +
-                                                     sum_between(b, &Events::decline_full, start, start + window - 1));
-  std::printf("FIGURE move_loop_predeclines %u\n",
-              sum_between(b, &Events::predecline_saturated, start, start + window - 1) +
-                  sum_between(b, &Events::predecline_full, start, start + window - 1));
+                                                     sum_between(b, &Events::decline_full, start, start + window - 1) +
+                                                     sum_between(b, &Events::decline_ports, start, start + window - 1));
   std::ostringstream text;
   text << "move loop after " << start << " cycles: expected " << cfg.width << " µops a cycle and elimination going "
        << "on past seven moves, seen " << rate << " and " << eliminated << " of " << eligible << " moves eliminated";
@@ -767,9 +759,9 @@ void share_loop_source_never_rewritten(Bench& b) {
 }
 
 // Four entries left, then two back-to-back groups of three new roots each.
-// The second group is in R1 while the first completes R2, so its count
-// starts from the first group's three needs and its last two moves are
-// pre-declined, with nothing left for the buffer to decline.
+// The first group takes three entries in the cycle it completes, and the
+// second, completing in the next cycle, finds one free entry, so the buffer
+// declines its last two roots for a full buffer.
 void share_full_counts_group_in_r2(Bench& b) {
   if (!needs_sharing(b)) return;
   scripted(b);
@@ -808,11 +800,12 @@ void share_full_counts_group_in_r2(Bench& b) {
   b.check(d[1].out.slot[3].rd.preg != d[1].out.slot[2].rd.preg && d[1].out.slot[5].rd.preg != d[1].out.slot[4].rd.preg,
           "a declined move shares its source's register");
 
-  const unsigned early = sum_between(b, &Events::predecline_full, start, b.now());
-  const unsigned late = sum_between(b, &Events::decline_full, start, b.now());
+  const unsigned full = sum_between(b, &Events::decline_full, start, b.now());
+  const unsigned other = sum_between(b, &Events::decline_saturated, start, b.now()) +
+                         sum_between(b, &Events::decline_ports, start, b.now());
   std::ostringstream counts;
-  counts << "expected predecline_full 2 and decline_full 0 for the second group, seen " << early << " and " << late;
-  b.check(early == 2 && late == 0, counts.str());
+  counts << "expected decline_full 2 and no other decline for the second group, seen " << full << " and " << other;
+  b.check(full == 2 && other == 0, counts.str());
   expect_share_used(b, entries, "after the two groups");
 }
 

@@ -119,10 +119,9 @@ void Dut::sample(const DutInputs& in, Cycle* cycle) const {
   e.move_eligible = t.event_move_eligible_o;
   e.move_eliminated = t.event_move_eliminated_o;
   e.zero_idiom = t.event_zero_idiom_o;
-  e.predecline_saturated = t.event_predecline_saturated_o;
-  e.predecline_full = t.event_predecline_full_o;
   e.decline_saturated = t.event_decline_saturated_o;
   e.decline_full = t.event_decline_full_o;
+  e.decline_ports = t.event_decline_ports_o;
   e.trim = flags & 1;
   e.byp_predicted = (flags >> 1) & 1;
   e.byp_made = (flags >> 2) & 1;

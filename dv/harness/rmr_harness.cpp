@@ -16,8 +16,8 @@ namespace {
 constexpr uint64_t kSettleCycles = 200;
 
 bool any_event(const Events& e) {
-  return e.renamed || e.move_eligible || e.move_eliminated || e.zero_idiom || e.predecline_saturated ||
-         e.predecline_full || e.decline_saturated || e.decline_full || e.trim || e.byp_predicted || e.byp_made ||
+  return e.renamed || e.move_eligible || e.move_eliminated || e.zero_idiom || e.decline_saturated ||
+         e.decline_full || e.decline_ports || e.trim || e.byp_predicted || e.byp_made ||
          e.byp_declined || e.byp_mismatch || e.snap_taken || e.snap_unavailable || e.walk_cycle ||
          e.stall_int_regs || e.stall_fp_regs || e.stall_row || e.stall_dispatch || e.stall_recovery ||
          e.train_dropped;
@@ -275,7 +275,7 @@ void Harness::step() {
     return;
   }
   if (!cycle.in_reset) stats_.cycle(cycle, options_.mode == Options::Mode::Throughput);
-  if (!cycle.in_reset) stats_.move_causes(cycle, options_.share_entries, tlm_.ideal_shared());
+  if (!cycle.in_reset) stats_.move_causes(cycle, tlm_.ideal_shared());
   update(cycle);
 
   // END OF THE PATH

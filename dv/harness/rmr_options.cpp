@@ -37,6 +37,7 @@ bool build_config(const std::string& name, Config* config, unsigned* payload_bit
     c.rob_rows = 4;
     c.snapshots = 2;
     c.share_entries = 4;
+    c.share_ports = 1;
     c.movelim = true;
     c.membyp = true;
     *payload_bits = 2;

@@ -69,10 +69,9 @@ void Stats::cycle(const Cycle& cycle, bool throughput) {
   if (e.zero_idiom) count("event_zero_idiom", e.zero_idiom);
   if (e.move_eligible) count("moves_eligible", e.move_eligible);
   if (e.move_eliminated) count("moves_eliminated", e.move_eliminated);
-  if (e.predecline_saturated) count("predecline_saturated", e.predecline_saturated);
-  if (e.predecline_full) count("predecline_full", e.predecline_full);
   if (e.decline_saturated) count("decline_saturated", e.decline_saturated);
   if (e.decline_full) count("decline_full", e.decline_full);
+  if (e.decline_ports) count("decline_ports", e.decline_ports);
   if (e.trim) count("trims");
   if (e.byp_predicted) count("byp_predicted");
   if (e.byp_made) count("byp_made");
@@ -89,20 +88,14 @@ void Stats::cycle(const Cycle& cycle, bool throughput) {
   if (throughput) renamed_.push_back(static_cast<uint8_t>(e.renamed));
 }
 
-// The events at the port in cycle n count cycle n - 1, whose status was
-// seen one call earlier.
-void Stats::move_causes(const Cycle& cycle, unsigned share_entries, unsigned ideal_shared) {
+// The events at the port in cycle n count cycle n - 1.
+void Stats::move_causes(const Cycle& cycle, unsigned ideal_shared) {
   const Events& e = cycle.events;
   MoveCauses& m = causes_;
   m.not_eliminated += e.move_eligible - std::min(e.move_eligible, e.move_eliminated);
-  m.limit += e.predecline_saturated + e.decline_saturated;
-  if (m.share_used >= share_entries) {
-    m.full += e.predecline_full + e.decline_full;
-  } else {
-    m.predecline_free += e.predecline_full;
-    m.decline_free += e.decline_full;
-  }
-  m.share_used = cycle.status.share_used;
+  m.limit += e.decline_saturated;
+  m.full += e.decline_full;
+  m.ports += e.decline_ports;
   m.ideal_peak = std::max<uint64_t>(m.ideal_peak, ideal_shared);
   m.ideal_sum += ideal_shared;
   m.ideal_samples++;
@@ -112,13 +105,12 @@ void Stats::move_causes(const Cycle& cycle, unsigned share_entries, unsigned ide
 // zero in a build with bypass.
 void Stats::print_move_causes(std::ostream& out) const {
   const MoveCauses& m = causes_;
-  const int64_t named = static_cast<int64_t>(m.limit + m.full + m.predecline_free);
+  const int64_t named = static_cast<int64_t>(m.limit + m.full + m.ports);
   out << "FIGURE move_cause_not_eliminated " << m.not_eliminated << "\n";
   out << "FIGURE move_cause_limit " << m.limit << "\n";
   out << "FIGURE move_cause_full " << m.full << "\n";
-  out << "FIGURE move_cause_predecline_free " << m.predecline_free << "\n";
+  out << "FIGURE move_cause_ports " << m.ports << "\n";
   out << "FIGURE move_cause_other " << static_cast<int64_t>(m.not_eliminated) - named << "\n";
-  out << "count move_cause_decline_free " << m.decline_free << "\n";
   out << "FIGURE ideal_shared_peak " << m.ideal_peak << "\n";
   out << "FIGURE ideal_shared_mean " << std::fixed << std::setprecision(2)
       << (m.ideal_samples ? static_cast<double>(m.ideal_sum) / static_cast<double>(m.ideal_samples) : 0.0) << "\n";

@@ -23,10 +23,10 @@ class Stats {
   }
 
   void cycle(const Cycle& cycle, bool throughput);
-  // Eligible moves left as ordinary µops, by cause, from the events and the
-  // status of the cycle they count; and the registers a buffer with no limit
-  // would hold shared, from the reference model.
-  void move_causes(const Cycle& cycle, unsigned share_entries, unsigned ideal_shared);
+  // Eligible moves left as ordinary µops, by cause, from the events of the
+  // cycle they count; and the registers a buffer with no limit would hold
+  // shared, from the reference model.
+  void move_causes(const Cycle& cycle, unsigned ideal_shared);
   // Eligible moves that the reference model eliminates within the buffer's
   // sizes, for the table beside the causes.
   void sized_moves(uint64_t eliminated) { causes_.sized_eliminated = eliminated; }
@@ -67,11 +67,9 @@ class Stats {
 
   struct MoveCauses {
     uint64_t not_eliminated = 0;
-    uint64_t limit = 0;            // counter at its limit, declined or pre-declined
-    uint64_t full = 0;             // no entry free, with every entry in use
-    uint64_t predecline_free = 0;  // pre-declined for entries while one was free
-    uint64_t decline_free = 0;     // declined for entries while one was free
-    unsigned share_used = 0;       // status of the cycle the events count
+    uint64_t limit = 0;  // counter at its limit
+    uint64_t full = 0;   // no entry free at the start of the cycle
+    uint64_t ports = 0;  // root past the ports or naming a lower root's register
     uint64_t ideal_peak = 0;
     uint64_t ideal_sum = 0;
     uint64_t ideal_samples = 0;

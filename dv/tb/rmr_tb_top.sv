@@ -60,10 +60,9 @@ module rmr_tb_top
   output logic [31:0] event_move_eligible_o,
   output logic [31:0] event_move_eliminated_o,
   output logic [31:0] event_zero_idiom_o,
-  output logic [31:0] event_predecline_saturated_o,
-  output logic [31:0] event_predecline_full_o,
   output logic [31:0] event_decline_saturated_o,
   output logic [31:0] event_decline_full_o,
+  output logic [31:0] event_decline_ports_o,
   output logic [31:0] event_flags_o,  // see FLAG BITS below
   output logic [31:0] event_train_dropped_o,
   output logic [31:0] status_int_free_o,
@@ -147,10 +146,9 @@ module rmr_tb_top
     logic [CountBits-1:0] move_eligible;
     logic [CountBits-1:0] move_eliminated;
     logic [CountBits-1:0] zero_idiom;
-    logic [CountBits-1:0] predecline_saturated;
-    logic [CountBits-1:0] predecline_full;
     logic [CountBits-1:0] decline_saturated;
     logic [CountBits-1:0] decline_full;
+    logic [CountBits-1:0] decline_ports;
     logic                 trim;
     logic                 byp_predicted;
     logic                 byp_made;
@@ -309,10 +307,9 @@ module rmr_tb_top
   assign event_move_eligible_o        = 32'(events.move_eligible);
   assign event_move_eliminated_o      = 32'(events.move_eliminated);
   assign event_zero_idiom_o           = 32'(events.zero_idiom);
-  assign event_predecline_saturated_o = 32'(events.predecline_saturated);
-  assign event_predecline_full_o      = 32'(events.predecline_full);
   assign event_decline_saturated_o    = 32'(events.decline_saturated);
   assign event_decline_full_o         = 32'(events.decline_full);
+  assign event_decline_ports_o        = 32'(events.decline_ports);
   assign event_train_dropped_o        = 32'(events.train_dropped);
 
   assign status_int_free_o    = 32'(status.int_free);

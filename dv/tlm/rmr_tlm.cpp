@@ -192,15 +192,37 @@ struct GroupCounts {
   bool eligible_load = false;
   bool bypassed = false;
   bool no_bypass = false;
-  unsigned through_load = 0;     // moves not eliminated whose source passes through the group's eligible load
-  unsigned new_entries = 0;      // entries the group's shares took
-  unsigned declined_roots = 0;   // moves not eliminated whose source register holds an entry
-  int declined_root_top = -1;    // the highest referenced count among those entries
+};
+
+// The root of a share: the slot of the group or the architectural register
+// before the group at which its chain of moves ends.
+struct RootRef {
+  enum Kind { None, Slot, Arch } kind = None;  // None for p0, which makes no share
+  unsigned index = 0;
+  bool fp = false;
+  bool known = true;       // false for a predicted load that was not bypassed, whose value register is hidden
+  unsigned preg = 0;
+  bool allocated = false;  // the group allocates the register
+  bool load = false;       // the group's predicted load or a move that reads it
+  bool same(const RootRef& other) const { return kind == other.kind && index == other.index && fp == other.fp; }
+};
+
+// Shares of the dispatched group by slot, and which of them were accepted
+struct GroupShares {
+  std::array<bool, kMaxWidth> share{};
+  std::array<RootRef, kMaxWidth> root{};
+  std::array<bool, kMaxWidth> accepted{};
+  // A predicted load that was not bypassed, or was bypassed from p0, whose
+  // root may or may not hold a number
+  int optional_load = -1;
+  int optional_reader = -1;     // the first move that reads it
+  bool optional_hidden = false;  // not bypassed, so its shares are declined
+  unsigned optional_count = 0;   // its shares, the load's included
 };
 
 bool any_event(const Events& e) {
-  return e.renamed || e.move_eligible || e.move_eliminated || e.zero_idiom || e.predecline_saturated ||
-         e.predecline_full || e.decline_saturated || e.decline_full || e.trim || e.byp_predicted || e.byp_made ||
+  return e.renamed || e.move_eligible || e.move_eliminated || e.zero_idiom || e.decline_saturated ||
+         e.decline_full || e.decline_ports || e.trim || e.byp_predicted || e.byp_made ||
          e.byp_declined || e.byp_mismatch || e.snap_taken || e.snap_unavailable || e.walk_cycle ||
          e.stall_int_regs || e.stall_fp_regs || e.stall_row || e.stall_dispatch || e.stall_recovery ||
          e.train_dropped;
@@ -238,8 +260,7 @@ class TlmState {
   void check_trim(const Cycle& c, const Events& e);
   void check_dispatch(const Cycle& c);
   void take_walk_cycle(const Cycle& c, const Events& e);
-  void rename(const Cycle& c, const DispatchGroup* seen, unsigned eliminated_count, bool bypass_made,
-              GroupCounts& counts);
+  void rename(const Cycle& c, const DispatchGroup* seen, const Events& e, GroupCounts& counts);
   std::string producer_error(const Row& row, const DispatchGroup& out, unsigned slot, const DispatchSlot& seen,
                              unsigned rows_in_flight) const;
   void check_bypass_events(const Cycle& c, const Events& e, bool renamed_now, bool recovery,
@@ -248,7 +269,8 @@ class TlmState {
   void check_r2(const Cycle& c, const Events& e, bool renamed_now, bool register_free);
   void register_needs(const PendingGroup& group, unsigned need[2], unsigned slack[2], unsigned moves[2]) const;
   unsigned registers_available(bool fp, uint64_t t) const;
-  void check_declines(uint64_t t, const Events& e, const GroupCounts& counts, unsigned free_entries);
+  void check_roots(uint64_t t, const GroupShares& shares, const Events& e);
+  bool root_outcome(int optional_at, const GroupShares& shares, const Events& e, std::string* why) const;
   void ideal_share(uint64_t id);
   void ideal_unshare(uint64_t id);
   bool sized_share(uint64_t id);
@@ -292,8 +314,6 @@ class TlmState {
   std::vector<unsigned> int_arch_map_, fp_arch_map_;
   FreeList int_list_, fp_list_;
   std::vector<RegisterState> int_regs_, fp_regs_;
-  int64_t declines_open_ = 0;  // declines counted and not yet matched by a renamed move
-  int64_t bypass_declines_open_ = 0;  // byp_declined events that a buffer decline may belong to
   bool mismatch_open_ = false;  // no group accepted yet since a mismatch
   std::vector<Entry> entries_;
   std::vector<Entry> entries_at_start_;  // as at the start of the cycle, which the trim and free tests read
@@ -358,8 +378,6 @@ void TlmState::clear_state() {
   int_regs_.assign(cfg_.int_phys, RegisterState{});
   fp_regs_.assign(cfg_.fp_phys, RegisterState{});
   for (unsigned i = 0; i < cfg_.fp_arch; i++) fp_regs_[i].live = 1;
-  declines_open_ = 0;
-  bypass_declines_open_ = 0;
   mismatch_open_ = false;
   entries_.assign(cfg_.share_entries, Entry{});
   entries_at_start_ = entries_;
@@ -484,11 +502,9 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
   }
   if (!next.in_reset) check_r2(c, e, renamed_now, register_free);
   if (failed) return;
-  unsigned free_entries = 0;
-  for (const Entry& entry : entries_at_start_) free_entries += !entry.valid;
   GroupCounts counts;
   if (renamed_now) {
-    rename(c, recovery ? nullptr : &next.dispatch, e.move_eliminated, e.byp_made, counts);
+    rename(c, recovery ? nullptr : &next.dispatch, e, counts);
     last_complete_ = t;
   }
   if (failed) return;
@@ -509,26 +525,11 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
 
   // DECLINES
   // A decline costs no cycle: the buffer's outcome in the cycle a group
-  // completes is final, and its declines are counted in that cycle. Every
-  // eligible move that is not eliminated was declined before or at the
-  // buffer, except a move through a bypassed load whose producer left flight,
-  // which is never offered.
-  if ((cfg_.movelim || cfg_.membyp) && !next.in_reset) {
-    if ((e.decline_saturated || e.decline_full) && !renamed_now) {
-      fail(t, "a share was declined in a cycle in which no group completed renaming");
-    }
-    if (renamed_now) check_declines(t, e, counts, free_entries);
-    declines_open_ += e.predecline_saturated + e.predecline_full + e.decline_saturated + e.decline_full;
-    if (cfg_.movelim) {
-      declines_open_ -= counts.moves - counts.eliminated - (e.byp_declined ? counts.through_load : 0);
-    }
-    bypass_declines_open_ += renamed_now && e.byp_declined;
-    if (declines_open_ < 0) {
-      std::ostringstream text;
-      text << -declines_open_ << " eligible moves were renamed without elimination and without a pre-decline or "
-           << "decline event";
-      fail(t, text.str());
-    }
+  // completes is final, and its declines are counted in that cycle. The
+  // declines of a dispatched group are checked with its roots.
+  if ((cfg_.movelim || cfg_.membyp) && !next.in_reset && !renamed_now &&
+      (e.decline_saturated || e.decline_full || e.decline_ports)) {
+    fail(t, "a share was declined in a cycle in which no group completed renaming");
   }
 
   // COMMIT
@@ -544,10 +545,6 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
   const bool accepted = arbitrate(c, recovery, chosen);
   if (accepted && next.dispatch_valid && !next.in_reset) {
     fail(next.cycle, "dispatch_valid is high in the cycle after a recovery was accepted");
-  }
-  if (accepted) {
-    declines_open_ = 0;  // the groups they belonged to are discarded
-    bypass_declines_open_ = 0;
   }
   // A flush that names no bypassed load is outside the specification, so
   // its event is not checked.
@@ -572,19 +569,6 @@ void TlmState::process(const Cycle& c, const Cycle& next) {
       mismatch_open_ = false;
     }
   }
-  // A bypass declined at the buffer counts a decline as well as byp_declined,
-  // and one declined by the flight test counts only byp_declined.
-  if (pending_.empty() && declines_open_ > bypass_declines_open_) {
-    std::ostringstream text;
-    text << declines_open_ - bypass_declines_open_
-         << " pre-decline or decline events are left over with no group waiting to be renamed";
-    fail(t, text.str());
-  }
-  if (pending_.empty()) {
-    declines_open_ = 0;
-    bypass_declines_open_ = 0;
-  }
-
   // END OF THE CYCLE
   apply_releases(t);
   settle_undone(t);
@@ -698,26 +682,152 @@ unsigned TlmState::registers_available(bool fp, uint64_t t) const {
   return count;
 }
 
-// The buffer declines the shares of a register past the free entries only
-// once every free entry is taken, and the shares of an entry past its limit
-// only when the entry reaches it. A trim in the same cycle may leave it one
-// lower.
-void TlmState::check_declines(uint64_t t, const Events& e, const GroupCounts& counts, unsigned free_entries) {
-  std::ostringstream text;
-  if (e.decline_full && counts.new_entries != free_entries) {
-    text << "decline_full " << e.decline_full << " while the group took " << counts.new_entries << " of the "
-         << free_entries << " entries free at the start of the cycle";
-    fail(t, text.str());
-    return;
+// Shares are grouped by root and the roots numbered in slot order of their
+// first share. A root numbered past K, or naming the register of a lower
+// root, is declined whole. The buffer accepts the shares of a root whose
+// register has an entry up to the limit on referenced, in slot order, and
+// gives the entries free at the start of the cycle to the other roots in
+// number order. Whether a predicted load that was not bypassed, or one
+// bypassed from p0, holds a number (at its own slot or at the first move
+// that reads it) is left open, so each numbering is tried.
+void TlmState::check_roots(uint64_t t, const GroupShares& shares, const Events& e) {
+  for (unsigned i = 0; i < cfg_.width; i++) {
+    if (shares.share[i] && !shares.root[i].known && shares.accepted[i]) {
+      std::ostringstream text;
+      text << "slot " << i << " reads a predicted load that was not bypassed, yet it was eliminated";
+      fail(t, text.str());
+      return;
+    }
   }
+  std::vector<int> positions = {-1};
+  if (shares.optional_load >= 0) {
+    positions.push_back(shares.optional_load);
+    if (shares.optional_reader >= 0) positions.push_back(shares.optional_reader);
+  }
+  std::string why;
+  for (int position : positions) {
+    std::string attempt;
+    if (root_outcome(position, shares, e, &attempt)) return;
+    if (why.empty()) why = attempt;
+  }
+  fail(t, why);
+}
+
+bool TlmState::root_outcome(int optional_at, const GroupShares& shares, const Events& e, std::string* why) const {
+  struct Root {
+    RootRef ref;
+    std::vector<unsigned> slots;
+    bool optional = false;
+  };
+  std::vector<Root> roots;
+  for (unsigned i = 0; i < cfg_.width; i++) {
+    if (optional_at == static_cast<int>(i)) roots.push_back({RootRef{}, {}, true});
+    if (!shares.share[i] || !shares.root[i].known) continue;
+    auto found = std::find_if(roots.begin(), roots.end(),
+                              [&](const Root& r) { return !r.optional && r.ref.same(shares.root[i]); });
+    if (found == roots.end()) {
+      roots.push_back({shares.root[i], {}, false});
+      found = roots.end() - 1;
+    }
+    found->slots.push_back(i);
+  }
+
+  const unsigned ports = std::min(cfg_.share_ports, cfg_.width);
   const int limit = (1 << cfg_.counter_bits) - 1;
-  const bool load_declined = e.byp_declined;
-  if (cfg_.movelim && e.decline_saturated && !load_declined && counts.declined_root_top < limit - 1) {
-    text << "decline_saturated " << e.decline_saturated << ", but no declined move reads a register whose entry is "
-         << "at the limit (" << counts.declined_roots << " declined moves read one with an entry, highest referenced "
-         << counts.declined_root_top << ")";
-    fail(t, text.str());
+  unsigned free_entries = 0;
+  for (const Entry& entry : entries_at_start_) free_entries += !entry.valid;
+
+  unsigned number = 0;
+  unsigned fresh = 0;
+  unsigned saturated = 0, full = 0, past_ports = 0;
+  unsigned open = shares.optional_hidden ? shares.optional_count : 0;
+  bool hidden_below = false;  // a lower root whose register is hidden
+  std::vector<const RootRef*> lower;
+  std::ostringstream text;
+  for (const Root& root : roots) {
+    if (root.optional) {
+      number++;
+      hidden_below = hidden_below || shares.optional_hidden;
+      continue;
+    }
+    const RootRef& ref = root.ref;
+    const unsigned count = static_cast<unsigned>(root.slots.size());
+    unsigned taken = 0;
+    for (unsigned k = 0; k < count; k++) {
+      if (shares.accepted[root.slots[k]] && taken != k) {
+        text << "slot " << root.slots[k] << " is accepted after a declined share of its root";
+        *why = text.str();
+        return false;
+      }
+      taken += shares.accepted[root.slots[k]];
+    }
+    number++;
+    auto expect = [&](unsigned wanted, unsigned alternative, const char* rule) {
+      if (taken == wanted || taken == alternative) return true;
+      text << "the root of slot " << root.slots[0] << " (" << (ref.fp ? "FP" : "integer") << " p" << ref.preg
+           << ", number " << number << ", K = " << ports;
+      if (shares.optional_load >= 0) {
+        text << ", the load of slot " << shares.optional_load;
+        if (optional_at < 0) {
+          text << " without a number";
+        } else {
+          text << " numbered at slot " << optional_at;
+        }
+      }
+      text << ") has " << taken << " of its " << count << " shares accepted, expected " << wanted;
+      if (alternative != wanted) text << " or " << alternative;
+      text << " (" << rule << ")";
+      *why = text.str();
+      return false;
+    };
+
+    // Ports
+    bool duplicate = false;
+    for (const RootRef* other : lower) duplicate = duplicate || (other->fp == ref.fp && other->preg == ref.preg);
+    lower.push_back(&ref);
+    if (number > ports || duplicate) {
+      if (!expect(0, 0, number > ports ? "root past the ports" : "register of a lower root")) return false;
+      past_ports += count;
+      continue;
+    }
+    if (hidden_below && taken == 0) {
+      open += count;
+      continue;
+    }
+
+    // Buffer
+    const Entry* entry = nullptr;
+    for (const Entry& start : entries_at_start_) {
+      if (start.valid && !start.zombie && start.fp == ref.fp && start.preg == ref.preg) entry = &start;
+    }
+    if (entry) {
+      // A trim of the entry in the same cycle may leave room for one more.
+      const unsigned room = static_cast<unsigned>(std::max(0, limit - entry->referenced));
+      const bool trims = entry->committed >= 1 && (!entry->bypass || entry->retired >= 1);
+      if (!expect(std::min(count, room), std::min(count, room + trims), "limit on referenced")) return false;
+      saturated += count - taken;
+    } else {
+      fresh++;
+      const unsigned wanted = fresh <= free_entries ? count : 0;
+      if (!expect(wanted, wanted, "free entries")) return false;
+      full += count - taken;
+    }
   }
+
+  // Events by cause. The shares of a hidden root count under any cause or
+  // none.
+  const unsigned seen = e.decline_saturated + e.decline_full + e.decline_ports;
+  const unsigned known = saturated + full + past_ports;
+  if (e.decline_saturated < saturated || e.decline_full < full || e.decline_ports < past_ports || seen < known ||
+      seen > known + open) {
+    text << "declines by cause: expected decline_saturated " << saturated << " decline_full " << full
+         << " decline_ports " << past_ports;
+    if (open) text << " with up to " << open << " more";
+    text << ", seen " << e.decline_saturated << " " << e.decline_full << " " << e.decline_ports;
+    *why = text.str();
+    return false;
+  }
+  return true;
 }
 
 void TlmState::ideal_share(uint64_t id) {
@@ -888,7 +998,7 @@ void TlmState::check_quiet_events(const Cycle& c, const Events& e) {
   }
   if (!cfg_.movelim && e.move_eliminated) fail(c.cycle, "move_eliminated is raised in a build without move elimination");
   if (!cfg_.movelim && !cfg_.membyp &&
-      (e.predecline_saturated || e.predecline_full || e.decline_saturated || e.decline_full || e.trim)) {
+      (e.decline_saturated || e.decline_full || e.decline_ports || e.trim)) {
     fail(c.cycle, "a sharing event is raised in a build without a sharing buffer");
   }
 
@@ -986,9 +1096,10 @@ void TlmState::take_walk_cycle(const Cycle& c, const Events& e) {
   undo_shares(t, [walked](const ShareUndo& undo) { return undo.row == walked; });
 }
 
-void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned eliminated_count, bool bypass_made,
-                      GroupCounts& counts) {
+void TlmState::rename(const Cycle& c, const DispatchGroup* seen, const Events& e, GroupCounts& counts) {
   const uint64_t t = c.cycle;
+  const unsigned eliminated_count = e.move_eliminated;
+  const bool bypass_made = e.byp_made;
   if (pending_.empty()) {
     fail(t, "a group completed renaming that was never accepted at decode or was discarded");
     return;
@@ -1054,8 +1165,26 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
   out.row = next_row_;
   bool snapshot_done = false;
   unsigned count = 0;
-  std::vector<std::pair<bool, unsigned>> declined_roots;
-  std::vector<unsigned> through_load;  // registers of the unbypassed load and of moves through it
+
+  // Roots
+  // A source is followed through the moves of the group to the slot that
+  // wrote it or to the architectural register before the group.
+  const std::vector<unsigned> int_before = int_map_;
+  const std::vector<unsigned> fp_before = fp_map_;
+  std::map<unsigned, RootRef> written;
+  GroupShares shares;
+  auto root_of = [&](const RegRef& ref) {
+    RootRef root;
+    if (!ref.fp && ref.arch == 0) return root;
+    const auto found = written.find(ref.arch + (ref.fp ? kFpTag : 0));
+    if (found != written.end()) return found->second;
+    root.preg = ref.fp ? fp_before[ref.arch] : int_before[ref.arch];
+    if (zero_register(ref.fp, root.preg)) return root;
+    root.kind = RootRef::Arch;
+    root.index = ref.arch;
+    root.fp = ref.fp;
+    return root;
+  };
   for (unsigned i = 0; i < cfg_.width; i++) {
     const DecodeSlot& in = pending.group.slot[i];
     if (!in.valid) break;
@@ -1149,7 +1278,7 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
           shared.live++;
           shared.shares++;
           row.shares = true;
-          counts.new_entries += share_entry(t, u.cls.rd.fp, value, true);
+          share_entry(t, u.cls.rd.fp, value, true);
         }
       } else if (unseen_bypass) {
         u.new_preg = 0;
@@ -1162,10 +1291,7 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
           shared.live++;
           shared.shares++;
           row.shares = true;
-          counts.new_entries += share_entry(t, u.cls.rd.fp, root, false);
-          // The elimination of a group never dispatched is a guess, so any of
-          // its moves may be the one the buffer declined.
-          if (!seen) declined_roots.push_back({u.cls.rd.fp, root});
+          share_entry(t, u.cls.rd.fp, root, false);
         }
       } else if (u.cls.zero_idiom) {
         u.new_preg = 0;
@@ -1198,20 +1324,50 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
       entry = u.new_preg;
       d.rd = {true, u.cls.rd.fp, u.new_preg};
 
-      // Declined moves and the unbypassed load
-      if (cfg_.movelim && u.cls.move && !eliminated) {
-        const unsigned tag = root + (u.cls.rd.fp ? kFpTag : 0);
-        const bool passes = std::find(through_load.begin(), through_load.end(), tag) != through_load.end();
-        if (passes) {
-          counts.through_load++;
-          through_load.push_back(u.new_preg + (u.cls.rd.fp ? kFpTag : 0));
-        } else {
-          declined_roots.push_back({u.cls.rd.fp, root});
+      // Shares by root
+      // The bypass is the first share of its load's root, and a predicted
+      // load that was not bypassed keeps its root with the value register
+      // hidden, so the moves that read it are declined with it.
+      RootRef made;
+      const bool load = static_cast<int>(i) == first_load;
+      const bool hidden = load && !bypassed && e.byp_predicted && e.byp_declined && !pending.no_bypass;
+      if (cfg_.movelim && u.cls.move) {
+        const bool second = u.cls.src[0].valid && !u.cls.src[0].fp && u.cls.src[0].arch == 0;
+        made = root_of(u.cls.src[second ? 1 : 0]);
+        if (made.load) {
+          if (shares.optional_reader < 0) shares.optional_reader = static_cast<int>(i);
+          shares.optional_count += made.kind != RootRef::None;
         }
+        if (made.kind != RootRef::None) {
+          shares.share[i] = true;
+          shares.root[i] = made;
+          shares.accepted[i] = eliminated;
+        }
+      } else if (load && (bypassed || hidden)) {
+        made.preg = u.new_preg;
+        made.index = i;
+        made.fp = u.cls.rd.fp;
+        if (hidden || zero_register(u.cls.rd.fp, u.new_preg)) {
+          shares.optional_load = static_cast<int>(i);
+          shares.optional_hidden = hidden;
+          made.load = true;
+        }
+        if (!zero_register(u.cls.rd.fp, u.new_preg) || hidden) {
+          made.kind = RootRef::Slot;
+          made.known = !hidden;
+          shares.share[i] = true;
+          shares.root[i] = made;
+          shares.accepted[i] = bypassed;
+          shares.optional_count += hidden;
+        }
+      } else if (!u.cls.zero_idiom) {
+        made.kind = RootRef::Slot;
+        made.index = i;
+        made.fp = u.cls.rd.fp;
+        made.preg = u.new_preg;
+        made.allocated = u.alloc;
       }
-      if (static_cast<int>(i) == first_load && !bypassed && u.alloc) {
-        through_load.push_back(u.new_preg + (u.cls.rd.fp ? kFpTag : 0));
-      }
+      written[u.cls.rd.arch + (u.cls.rd.fp ? kFpTag : 0)] = made;
 
       // Ideal sharing
       u.ideal_old = ideal_map_[u.cls.rd.fp][u.cls.rd.arch];
@@ -1276,12 +1432,7 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, unsigned elimin
       counts.snap_unavailable = !u.snap;
     }
   }
-  for (const auto& declined : declined_roots) {
-    const int index = reg(declined.first, declined.second).entry;
-    if (index < 0) continue;
-    counts.declined_roots++;
-    counts.declined_root_top = std::max(counts.declined_root_top, entries_[index].referenced);
-  }
+  if (seen && (cfg_.movelim || cfg_.membyp)) check_roots(t, shares, e);
   row.renamed = count;
   row.length = count;
   counts.renamed = count;
