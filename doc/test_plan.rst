@@ -401,9 +401,9 @@ specification fixes around that choice:
   numbered as the interface specification states. Every root past K and
   every root naming the register of a lower root must be declined whole.
   The shares of a root whose register held an entry at the start of the
-  cycle must be accepted in slot order up to 7 less its ``referenced``, or
-  one more when the entry is trimmed in the same cycle, and the other roots
-  must take the entries free at the start of the cycle in number order.
+  cycle must be accepted in slot order up to 7 less its ``referenced`` at
+  the start of the cycle, and the other roots must take the entries free at
+  the start of the cycle in number order.
   ``decline_saturated``, ``decline_full`` and ``decline_ports`` must equal
   the declines of each cause, and are raised only in the cycle a group
   completes.

@@ -801,10 +801,8 @@ bool TlmState::root_outcome(int optional_at, const GroupShares& shares, const Ev
       if (start.valid && !start.zombie && start.fp == ref.fp && start.preg == ref.preg) entry = &start;
     }
     if (entry) {
-      // A trim of the entry in the same cycle may leave room for one more.
       const unsigned room = static_cast<unsigned>(std::max(0, limit - entry->referenced));
-      const bool trims = entry->committed >= 1 && (!entry->bypass || entry->retired >= 1);
-      if (!expect(std::min(count, room), std::min(count, room + trims), "limit on referenced")) return false;
+      if (!expect(std::min(count, room), std::min(count, room), "limit on referenced")) return false;
       saturated += count - taken;
     } else {
       fresh++;
