@@ -170,7 +170,10 @@ Weaknesses
 - The model does not check the ``stall_*`` events or ``byp_mismatch``, and
   does not check the free and row counts during a recovery, where the
   specification leaves them open. Which moves are eliminated is taken from
-  the block and checked against the rules, not predicted. The harness
+  the block and checked against the root, port and buffer rules. Where a
+  predicted load was not bypassed, its value register cannot be seen, so a
+  later root of its group may be declined for the ports or accepted, and
+  the load's own shares may count under any decline cause. The harness
   checks the four stall events and ``byp_mismatch`` away from resets and
   recoveries, and the register stalls only for groups that offer no share.
   ``stall_recovery`` is not checked.

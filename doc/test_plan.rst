@@ -534,6 +534,10 @@ next one, by the model and by the directed tests alike.
      - one root shared from five slots with room for three in its entry,
        beside a second root: the first three shares in slot order are
        accepted and the last two declined for saturation
+   * - ``ports_walk_four_roots``
+     - a row with shares of four registers, two of them twice, undone by a
+       walk without a snapshot and by the exception share walk, after which
+       every entry is free
    * - ``ports_one_register_two_names``
      - x1 and x5 name one shared register, and a group moves from x1, x5
        and x1: the root of x5 names the register of the lower root and is
@@ -692,8 +696,9 @@ copies, narrow stores read back wide and loads after loads.
    * - ``review_ls1_store_data_allocated``
      - a load bypassed from a store of its own group whose data register
        slot 0 allocates, beside a move of that register: the move's root
-       names the load's register and is declined for the ports, and the
-       register takes one entry (LS-1)
+       names the load's register and is declined for the ports, the
+       register takes one entry, and a mismatch flush of the load frees it
+       (LS-1)
    * - ``review_ls5_bypass_declined_at_limit``
      - a bypass declined at an entry at the limit sets no bypass bit, so six
        committed overwrites give six trims with only two retired shares

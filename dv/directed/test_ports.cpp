@@ -363,6 +363,37 @@ void ports_bypass_among_roots(Bench& b) {
   }
 }
 
+// A row with shares of four registers, two of them shared twice, is walked
+// by a mispredict without a snapshot, and again by the exception share
+// walk. Each register is given back on its own port with its count, and
+// every entry is freed.
+void ports_walk_four_roots(Bench& b) {
+  if (!needs_moves(b)) return;
+  scripted(b);
+  define_sources(b);
+  commit_everything(b);
+  const Group moves = {{mv(20, 1)}, {mv(21, 2)}, {mv(22, 1)}, {mv(23, 3)}, {mv(24, 4)}, {mv(25, 2)}};
+  for (const bool exception : {false, true}) {
+    const std::string what = exception ? "exception share walk" : "branch walk";
+    commit_everything(b);
+    const auto d = send_all(b, {{{addi(9, 9, 1)}, {bne(5, 6, 64), false}}, moves, {{add(26, 20, 21)}}});
+    b.run(2);
+    if (b.failed()) return;
+    for (unsigned slot = 0; slot < 6; slot++) expect_elim(b, d[1].group, slot, true, what);
+    expect_used(b, 4, what + ", before the recovery");
+    if (exception) {
+      b.exception();
+    } else {
+      b.resolve(0, d[0].out.row, 1, true);
+    }
+    const RecoveryTiming timing = observe_recovery(b);
+    if (!exception) expect_ready_at(b, timing, 2, what);
+    b.run(3);
+    expect_used(b, 0, what + ", after the recovery");
+    b.clear_queue();
+  }
+}
+
 // REVIEW CASES
 
 // LS-1. A store of the group whose data register slot 0 allocates is the
@@ -395,11 +426,19 @@ void review_ls1_store_data_allocated(Bench& b) {
   text << predicted << " load groups predicted, expected at least 6";
   b.check(predicted >= 6, text.str());
 
-  // The pair held in flight keeps one entry
+  // One more iteration held in flight, then a mismatch flush of its load.
+  // The register of the iteration before keeps its entry, because x5 and x6
+  // still name it in the architectural map.
   scripted(b);
   const auto held = send_all(b, {{{addi(3, 3, 1)}}, group});
   b.run(3);
-  if (!b.failed() && held[1].out.slot[2].byp_load) expect_used(b, 1, "store data register allocated by the group");
+  if (b.failed() || !held[1].out.slot[2].byp_load) return;
+  expect_used(b, 2, "store data register allocated by the group");
+  b.flush(FlushKind::Mismatch, held[1].out.row, 2);
+  const RecoveryTiming timing = observe_recovery(b);
+  expect_ready_at(b, timing, 1, "mismatch flush of the load");
+  b.run(3);
+  expect_used(b, 1, "after the walk undid the load's share");
 }
 
 // LS-5. A bypass offered to an entry at the limit is declined, and must not
@@ -515,6 +554,7 @@ void add_port_tests(std::vector<TestCase>& tests) {
   tests.push_back({"ports_one_register_two_names", ports_one_register_two_names, true});
   tests.push_back({"ports_bypass_and_move_one_register", ports_bypass_and_move_one_register, true});
   tests.push_back({"ports_bypass_among_roots", ports_bypass_among_roots, true});
+  tests.push_back({"ports_walk_four_roots", ports_walk_four_roots, true});
   tests.push_back({"review_ls1_store_data_allocated", review_ls1_store_data_allocated, true});
   tests.push_back({"review_ls5_bypass_declined_at_limit", review_ls5_bypass_declined_at_limit, true});
   tests.push_back({"review_ls6_p0_bypass_numbering", review_ls6_p0_bypass_numbering, true});
