@@ -538,6 +538,11 @@ next one, by the model and by the directed tests alike.
      - a row with shares of four registers, two of them twice, undone by a
        walk without a snapshot and by the exception share walk, after which
        every entry is free
+   * - ``ports_snapshot_capture_counts``
+     - a snapshot taken mid-group keeps the accepted shares at or before its
+       branch: two shares before the branch with room for one leave the
+       restored count at the limit, and one share on each side with room
+       for two leave it one below
    * - ``ports_one_register_two_names``
      - x1 and x5 name one shared register, and a group moves from x1, x5
        and x1: the root of x5 names the register of the lower root and is

@@ -394,6 +394,46 @@ void ports_walk_four_roots(Bench& b) {
   }
 }
 
+// A snapshot taken mid-group keeps, for each root, the accepted shares at
+// or before its branch. With room for one, two shares before the branch
+// leave the snapshot at the limit, not past it, so after the restore the
+// next move is declined. With room for two, one share before the branch and
+// one after leave the restored count one below the limit. The setup moves
+// are never overwritten, so no trim takes the count down.
+void ports_snapshot_capture_counts(Bench& b) {
+  if (!needs_moves(b)) return;
+  scripted(b);
+  const Slot branch = {bne(5, 6, 64), true};
+  for (const bool split : {false, true}) {
+    const std::string what = split ? "one share on each side of the branch" : "two shares before the branch";
+    commit_everything(b);
+    Group setup = {{addi(1, 0, 7)}};
+    for (unsigned i = 0; i < 5; i++) setup.push_back({mv(20 + i, 1)});
+    if (!split) send_all(b, {setup, {{mv(19, 1)}}});
+    if (split) send_all(b, {setup});
+    const Group group = split ? Group{{mv(25, 1)}, branch, {mv(26, 1)}} : Group{{mv(25, 1)}, {mv(26, 1)}, branch};
+    const auto d = send_all(b, {group});
+    b.run(2);
+    if (b.failed()) return;
+    const unsigned id = d[0].group;
+    const unsigned branch_slot = split ? 1 : 2;
+    expect_elim(b, id, 0, true, what);
+    expect_elim(b, id, split ? 2 : 1, split, what);
+    b.check(d[0].out.slot[branch_slot].snap_valid, what + ": the branch took no snapshot");
+    b.resolve(0, d[0].out.row, branch_slot, true);
+    const RecoveryTiming timing = observe_recovery(b);
+    expect_ready_at(b, timing, 0, what);
+
+    // Referenced is 7 after the first case and 6 after the second
+    const unsigned probe = b.send({{mv(27, 1)}, {mv(28, 1)}});
+    wait_dispatch(b, probe);
+    b.run(2);
+    expect_elim(b, probe, 0, split, what + ", after the restore");
+    expect_elim(b, probe, 1, false, what + ", after the restore");
+    expect_declines(b, probe, {split ? 1u : 2u, 0, 0}, what + ", after the restore");
+  }
+}
+
 // REVIEW CASES
 
 // LS-1. A store of the group whose data register slot 0 allocates is the
@@ -555,6 +595,7 @@ void add_port_tests(std::vector<TestCase>& tests) {
   tests.push_back({"ports_bypass_and_move_one_register", ports_bypass_and_move_one_register, true});
   tests.push_back({"ports_bypass_among_roots", ports_bypass_among_roots, true});
   tests.push_back({"ports_walk_four_roots", ports_walk_four_roots, true});
+  tests.push_back({"ports_snapshot_capture_counts", ports_snapshot_capture_counts, true});
   tests.push_back({"review_ls1_store_data_allocated", review_ls1_store_data_allocated, true});
   tests.push_back({"review_ls5_bypass_declined_at_limit", review_ls5_bypass_declined_at_limit, true});
   tests.push_back({"review_ls6_p0_bypass_numbering", review_ls6_p0_bypass_numbering, true});
