@@ -398,20 +398,23 @@ specification fixes around that choice:
 - ``move_eligible`` is exact and ``move_eliminated`` matches the
   dispatched bits.
 - The shares of each dispatched group are grouped by root and the roots
-  numbered as the interface specification states. Every root past K and
-  every root naming the register of a lower root must be declined whole.
-  The shares of a root whose register held an entry at the start of the
-  cycle must be accepted in slot order up to 7 less its ``referenced`` at
-  the start of the cycle, and the other roots must take the entries free at
-  the start of the cycle in number order.
-  ``decline_saturated``, ``decline_full`` and ``decline_ports`` must equal
-  the declines of each cause, and are raised only in the cycle a group
-  completes.
-- A predicted load that was not bypassed hides its value register. Its root
-  is tried with and without a number, as the specification leaves open, a
-  later root that may name its register may be declined, and its shares
-  may count under any cause or none. The moves that read it must not be
-  eliminated.
+  numbered as the interface specification states. Every root past K must
+  be declined whole. Roots at or below K that name one register join, with
+  their shares ordered by root number and then by slot. The shares of a
+  register that held an entry at the start of the cycle must be accepted
+  in that order up to 7 less its ``referenced`` at the start of the cycle,
+  and the other registers must take the entries free at the start of the
+  cycle in the order of their lowest root numbers, all their shares or
+  none. ``decline_saturated``, ``decline_full`` and ``decline_ports`` must
+  equal the declines of each cause, and are raised only in the cycle a
+  group completes.
+- A predicted load that was not bypassed hides its value register, and one
+  bypassed from p0 makes no share. Whether either holds a root number, at
+  the load's slot or at the first move that reads it, is left open by the
+  specification, so each numbering is tried. A later register that may
+  join the hidden one may be declined whole, and the hidden root's shares
+  may count under any cause or none. The moves that read a load that was
+  not bypassed must not be eliminated.
 - After an exception, ``decode_ready_o`` rises exactly one cycle after the
   copy plus one cycle for each row in flight whose group eliminated a move
   onto a register other than p0.
@@ -484,8 +487,8 @@ next one, by the model and by the directed tests alike.
      - a decline for a full buffer in the cycle a commit frees an entry, of
        a move whose register lost its entry to a trim
    * - ``decline_move_and_bypass``
-     - a move declined for saturation and a bypass of the same register
-       declined for the ports in one group
+     - a declined move and a declined bypass of the same register in one
+       group, whose roots join
    * - ``review_p0_bypass_leaves_flight``
      - a p0 bypass whose producer commits while its group waits on a
        nearly empty list: the stall covers the load and the move through it
@@ -544,9 +547,9 @@ next one, by the model and by the directed tests alike.
        restored count at the limit, and one share on each side with room
        for two leave it one below
    * - ``ports_one_register_two_names``
-     - x1 and x5 name one shared register, and a group moves from x1, x5
-       and x1: the root of x5 names the register of the lower root and is
-       declined whole, and both shares of x1 are accepted
+     - x1 and x5 name one shared register with room for two shares, and a
+       group moves from x1, x5 and x1: the roots join with the shares of x1
+       first, so the move of x5 is declined for saturation
    * - ``share_rs2_move_after_decline``
      - a move from rs2 shares a register that its group allocates after a
        move declined for saturation, and both registers are released once
@@ -689,10 +692,9 @@ copies, narrow stores read back wide and loads after loads.
      - same-group pairs with commit held fill all 32 entries with bypass
        shares and decline the rest, then an exception over every row
    * - ``ports_bypass_and_move_one_register``
-     - a trained load and a move of the store's data register in one group:
-       with the move first the bypass names the first root's register and
-       is declined with ``decline_ports``, and with the load first the move
-       is the one declined
+     - a trained load and a move of the store's data register in one group,
+       in both orders: the roots join and the register takes one entry for
+       both shares
    * - ``ports_bypass_among_roots``
      - a trained load after moves of four other roots, where its root is the
        fifth and the load and the move that reads it are declined, and
@@ -700,10 +702,9 @@ copies, narrow stores read back wide and loads after loads.
        fifth
    * - ``review_ls1_store_data_allocated``
      - a load bypassed from a store of its own group whose data register
-       slot 0 allocates, beside a move of that register: the move's root
-       names the load's register and is declined for the ports, the
-       register takes one entry, and a mismatch flush of the load frees it
-       (LS-1)
+       slot 0 allocates, beside a move of that register: the two roots
+       join, the register takes one entry with both shares, and a mismatch
+       flush of the load gives both back and frees it (LS-1)
    * - ``review_ls5_bypass_declined_at_limit``
      - a bypass declined at an entry at the limit sets no bypass bit, so six
        committed overwrites give six trims with only two retired shares

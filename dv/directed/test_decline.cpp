@@ -528,10 +528,9 @@ void decline_commit_frees_entry(Bench& b) {
 
 // SHARED LOAD
 // Four moves in the store group and four in the load group share x7's
-// register, so the fourth move of the load group is declined for
-// saturation. The bypass after it takes the same register, which the root
-// of the moves already names, so it is declined for the ports in the same
-// cycle.
+// register, and the load's bypass takes the same register, so its root
+// joins that of the moves. The fourth move of the load group and the
+// bypass after it are declined together, in the cycle the group completes.
 void decline_move_and_bypass(Bench& b) {
   b.check(b.cfg().movelim && b.cfg().membyp, "this test needs the default build");
   if (b.failed()) return;
@@ -560,11 +559,9 @@ void decline_move_and_bypass(Bench& b) {
     const uint64_t done = completed(b, id);
     const bool bypass_declined =
         b.count_events([&](const Cycle& c) { return c.cycle == done && c.events.byp_declined; }) > 0;
-    const unsigned saturated = events_at(b, done, &Events::decline_saturated);
-    const unsigned ports = events_at(b, done, &Events::decline_ports);
+    const unsigned declines = events_at(b, done, &Events::decline_saturated);
     const DispatchRecord* d = b.dispatched(id);
-    if (bypass_declined && saturated == 1 && ports == 1 && d && !d->out.slot[3].move_elim &&
-        !d->out.slot[4].byp_load) {
+    if (bypass_declined && declines >= 2 && d && !d->out.slot[3].move_elim && !d->out.slot[4].byp_load) {
       both++;
       late += done != r2_entry(b, id);
     }

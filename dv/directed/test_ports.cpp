@@ -227,9 +227,10 @@ void ports_shares_past_counter_limit(Bench& b) {
 }
 
 // x1 and x5 name one register with an entry, through an earlier accepted
-// share. A group moves from x1, x5 and x1 again: the root of x5 comes second
-// and names the register of the first, so it is declined whole, and both
-// shares of x1 fit under the limit.
+// share. A group moves from x1, x5 and x1 again, three shares where the
+// counter has room for two. The two roots join, with the shares of x1 first
+// because its root has the lower number, so the move of x5 is the one
+// declined although it sits in an older slot than the second move of x1.
 void ports_one_register_two_names(Bench& b) {
   if (!needs_moves(b)) return;
   scripted(b);
@@ -249,7 +250,7 @@ void ports_one_register_two_names(Bench& b) {
   expect_elim(b, id, 0, true, what);
   expect_elim(b, id, 1, false, what);
   expect_elim(b, id, 2, true, what);
-  expect_declines(b, id, {0, 0, 1}, what);
+  expect_declines(b, id, {1, 0, 0}, what);
   const DispatchRecord* d = b.dispatched(id);
   if (d) {
     b.check(d->out.slot[1].rs1.preg == preg && d->out.slot[2].rd.preg == preg,
@@ -261,9 +262,8 @@ void ports_one_register_two_names(Bench& b) {
 }
 
 // A trained load takes its store's data register, which a move of the same
-// group also shares. With the move first, the bypass is the second root
-// and names the first root's register, so it is declined whole. With the
-// load first, the move is the one declined and the load is bypassed.
+// group also shares while the register has no entry. The two roots join in
+// either order, and the register takes one entry for both shares.
 void ports_bypass_and_move_one_register(Bench& b) {
   if (!needs_both(b)) return;
   for (const bool load_first : {false, true}) {
@@ -286,17 +286,15 @@ void ports_bypass_and_move_one_register(Bench& b) {
       const unsigned value = s->out.slot[1].rs2.preg;
       const DispatchSlot& mover = l->out.slot[move_slot];
       const DispatchSlot& loader = l->out.slot[load_slot];
+      const unsigned declines = events_at(b, done, &Events::decline_saturated) +
+                                events_at(b, done, &Events::decline_full) + events_at(b, done, &Events::decline_ports);
       std::ostringstream text;
       text << what << ", iteration " << k << ": move_elim " << mover.move_elim << " on p" << mover.rd.preg
-           << ", byp_load " << loader.byp_load << " on p" << loader.rd.preg << ", decline_ports "
-           << events_at(b, done, &Events::decline_ports) << "; expected only the "
-           << (load_first ? "load" : "move") << " on the store's data register p" << value
-           << " and one decline for the ports";
+           << ", byp_load " << loader.byp_load << " on p" << loader.rd.preg << ", declines " << declines
+           << "; expected both on the store's data register p" << value << " with no decline";
       const bool move_shares = mover.move_elim && mover.rd.preg == value;
       const bool load_shares = loader.byp_load && loader.rd.preg == value;
-      b.check(move_shares == !load_first && load_shares == load_first &&
-                  events_at(b, done, &Events::decline_ports) == 1,
-              text.str());
+      b.check(move_shares && load_shares && declines == 0, text.str());
     }
     std::ostringstream text;
     text << what << ": " << predicted << " load groups predicted, expected at least 6";
@@ -438,9 +436,9 @@ void ports_snapshot_capture_counts(Bench& b) {
 
 // LS-1. A store of the group whose data register slot 0 allocates is the
 // producer of the group's load, and a move of the group reads the same
-// register. The load's root comes first and names the register of slot 0's
-// root, so the move is declined for the ports and the register takes one
-// entry.
+// register. The load's root and slot 0's root join, so the register takes
+// one entry with both shares, and the walk after a mismatch flush of the
+// load gives both back.
 void review_ls1_store_data_allocated(Bench& b) {
   if (!needs_both(b)) return;
   const Group group = at(0xe40, {{add(5, 3, 4)}, access(sd(5, kBase, 8)), access(ld(6, kBase, 8)), {mv(7, 5)}});
@@ -454,12 +452,11 @@ void review_ls1_store_data_allocated(Bench& b) {
     predicted++;
     const DispatchSlot* slot = d->out.slot.data();
     std::ostringstream text;
-    text << "iteration " << k << ": expected the load bypassed onto slot 0's p" << slot[0].rd.preg
-         << " and the move declined for the ports; seen byp_load " << slot[2].byp_load << " on p" << slot[2].rd.preg
-         << ", move_elim " << slot[3].move_elim << " on p" << slot[3].rd.preg << ", decline_ports "
-         << events_at(b, done, &Events::decline_ports);
-    b.check(slot[2].byp_load && slot[2].rd.preg == slot[0].rd.preg && !slot[3].move_elim &&
-                slot[3].rd.preg != slot[0].rd.preg && events_at(b, done, &Events::decline_ports) == 1,
+    text << "iteration " << k << ": expected the load and the move on slot 0's p" << slot[0].rd.preg
+         << "; seen byp_load " << slot[2].byp_load << " on p" << slot[2].rd.preg << ", move_elim "
+         << slot[3].move_elim << " on p" << slot[3].rd.preg;
+    b.check(slot[2].byp_load && slot[2].rd.preg == slot[0].rd.preg && slot[3].move_elim &&
+                slot[3].rd.preg == slot[0].rd.preg,
             text.str());
   }
   std::ostringstream text;

@@ -683,13 +683,14 @@ unsigned TlmState::registers_available(bool fp, uint64_t t) const {
 }
 
 // Shares are grouped by root and the roots numbered in slot order of their
-// first share. A root numbered past K, or naming the register of a lower
-// root, is declined whole. The buffer accepts the shares of a root whose
-// register has an entry up to the limit on referenced, in slot order, and
-// gives the entries free at the start of the cycle to the other roots in
-// number order. Whether a predicted load that was not bypassed, or one
-// bypassed from p0, holds a number (at its own slot or at the first move
-// that reads it) is left open, so each numbering is tried.
+// first share. A root numbered past K is declined whole. Roots at or below K
+// that name one register join, their shares ordered by root number and by
+// slot within a root. The buffer accepts the shares of a register with an
+// entry in that order up to the limit on referenced, and gives the entries
+// free at the start of the cycle to the other registers in the order of
+// their lowest root numbers. Whether a predicted load that was not
+// bypassed, or one bypassed from p0, holds a number (at its own slot or at
+// the first move that reads it) is left open, so each numbering is tried.
 void TlmState::check_roots(uint64_t t, const GroupShares& shares, const Events& e) {
   for (unsigned i = 0; i < cfg_.width; i++) {
     if (shares.share[i] && !shares.root[i].known && shares.accepted[i]) {
@@ -732,83 +733,105 @@ bool TlmState::root_outcome(int optional_at, const GroupShares& shares, const Ev
     found->slots.push_back(i);
   }
 
+  // Numbers, and registers in the order of their lowest root number
+  struct Register {
+    bool fp = false;
+    unsigned preg = 0;
+    unsigned lowest = 0;
+    bool hidden_below = false;     // a root with a hidden register has a lower number
+    std::vector<unsigned> slots;  // by root number, then by slot
+  };
   const unsigned ports = std::min(cfg_.share_ports, cfg_.width);
-  const int limit = (1 << cfg_.counter_bits) - 1;
-  unsigned free_entries = 0;
-  for (const Entry& entry : entries_at_start_) free_entries += !entry.valid;
-
+  std::vector<Register> registers;
   unsigned number = 0;
-  unsigned fresh = 0;
-  unsigned saturated = 0, full = 0, past_ports = 0;
-  unsigned open = shares.optional_hidden ? shares.optional_count : 0;
-  bool hidden_below = false;  // a lower root whose register is hidden
-  std::vector<const RootRef*> lower;
+  unsigned past_ports = 0;
+  bool hidden_below = false;
   std::ostringstream text;
+  auto describe = [&](std::ostringstream& out) {
+    if (shares.optional_load < 0) return;
+    out << ", the load of slot " << shares.optional_load;
+    if (optional_at < 0) {
+      out << " without a number";
+    } else {
+      out << " numbered at slot " << optional_at;
+    }
+  };
   for (const Root& root : roots) {
+    number++;
     if (root.optional) {
-      number++;
-      hidden_below = hidden_below || shares.optional_hidden;
+      hidden_below = hidden_below || (shares.optional_hidden && number <= ports);
       continue;
     }
-    const RootRef& ref = root.ref;
-    const unsigned count = static_cast<unsigned>(root.slots.size());
-    unsigned taken = 0;
-    for (unsigned k = 0; k < count; k++) {
-      if (shares.accepted[root.slots[k]] && taken != k) {
-        text << "slot " << root.slots[k] << " is accepted after a declined share of its root";
+    if (number > ports) {
+      for (unsigned slot : root.slots) {
+        if (!shares.accepted[slot]) continue;
+        text << "slot " << slot << " is accepted, but its root is number " << number << " of K = " << ports;
+        describe(text);
         *why = text.str();
         return false;
       }
-      taken += shares.accepted[root.slots[k]];
-    }
-    number++;
-    auto expect = [&](unsigned wanted, unsigned alternative, const char* rule) {
-      if (taken == wanted || taken == alternative) return true;
-      text << "the root of slot " << root.slots[0] << " (" << (ref.fp ? "FP" : "integer") << " p" << ref.preg
-           << ", number " << number << ", K = " << ports;
-      if (shares.optional_load >= 0) {
-        text << ", the load of slot " << shares.optional_load;
-        if (optional_at < 0) {
-          text << " without a number";
-        } else {
-          text << " numbered at slot " << optional_at;
-        }
-      }
-      text << ") has " << taken << " of its " << count << " shares accepted, expected " << wanted;
-      if (alternative != wanted) text << " or " << alternative;
-      text << " (" << rule << ")";
-      *why = text.str();
-      return false;
-    };
-
-    // Ports
-    bool duplicate = false;
-    for (const RootRef* other : lower) duplicate = duplicate || (other->fp == ref.fp && other->preg == ref.preg);
-    lower.push_back(&ref);
-    if (number > ports || duplicate) {
-      if (!expect(0, 0, number > ports ? "root past the ports" : "register of a lower root")) return false;
-      past_ports += count;
+      past_ports += static_cast<unsigned>(root.slots.size());
       continue;
     }
-    if (hidden_below && taken == 0) {
+    auto found = std::find_if(registers.begin(), registers.end(), [&](const Register& r) {
+      return r.fp == root.ref.fp && r.preg == root.ref.preg;
+    });
+    if (found == registers.end()) {
+      registers.push_back({root.ref.fp, root.ref.preg, number, hidden_below, {}});
+      found = registers.end() - 1;
+    }
+    found->slots.insert(found->slots.end(), root.slots.begin(), root.slots.end());
+  }
+
+  // Buffer
+  const int limit = (1 << cfg_.counter_bits) - 1;
+  unsigned free_entries = 0;
+  for (const Entry& entry : entries_at_start_) free_entries += !entry.valid;
+  unsigned fresh = 0;
+  unsigned saturated = 0, full = 0;
+  unsigned open = shares.optional_hidden ? shares.optional_count : 0;
+  for (const Register& reg_shares : registers) {
+    const unsigned count = static_cast<unsigned>(reg_shares.slots.size());
+    unsigned taken = 0;
+    for (unsigned k = 0; k < count; k++) {
+      const unsigned slot = reg_shares.slots[k];
+      if (shares.accepted[slot] && taken != k) {
+        text << "slot " << slot << " is accepted after a declined share of its register (" << (reg_shares.fp ? "FP" : "integer")
+             << " p" << reg_shares.preg << "), in the order of root numbers and slots";
+        describe(text);
+        *why = text.str();
+        return false;
+      }
+      taken += shares.accepted[slot];
+    }
+    if (reg_shares.hidden_below && taken == 0) {
       open += count;
       continue;
     }
-
-    // Buffer
     const Entry* entry = nullptr;
     for (const Entry& start : entries_at_start_) {
-      if (start.valid && !start.zombie && start.fp == ref.fp && start.preg == ref.preg) entry = &start;
+      if (start.valid && !start.zombie && start.fp == reg_shares.fp && start.preg == reg_shares.preg) entry = &start;
     }
+    unsigned wanted = 0;
     if (entry) {
-      const unsigned room = static_cast<unsigned>(std::max(0, limit - entry->referenced));
-      if (!expect(std::min(count, room), std::min(count, room), "limit on referenced")) return false;
+      wanted = std::min(count, static_cast<unsigned>(std::max(0, limit - entry->referenced)));
       saturated += count - taken;
     } else {
       fresh++;
-      const unsigned wanted = fresh <= free_entries ? count : 0;
-      if (!expect(wanted, wanted, "free entries")) return false;
+      wanted = fresh <= free_entries ? count : 0;
       full += count - taken;
+    }
+    if (taken != wanted) {
+      text << (reg_shares.fp ? "FP" : "integer") << " p" << reg_shares.preg << " (lowest root number "
+           << reg_shares.lowest << ", K = " << ports;
+      describe(text);
+      text << ") has " << taken << " of its " << count << " shares accepted, expected " << wanted << " ("
+           << (entry ? "limit on referenced " + std::to_string(entry->referenced) : "entries free at the start of "
+                                                                                     "the cycle " +
+                                                                                         std::to_string(free_entries))
+           << ")";
+      *why = text.str();
+      return false;
     }
   }
 
