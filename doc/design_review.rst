@@ -420,8 +420,9 @@ built in this release names the test that the test plan holds for it.
      - R2 compares the early registers of all ports, allocated ones
        included, and the later port joins the lower one, so one entry takes
        both. The interface specification names the case.
-     - buffer assertions ``a_ports_distinct`` and ``a_unique_tags`` in every
-       directed and harness run; no directed test of the case yet
+     - directed test ``review_ls1_store_data_allocated``, and the buffer
+       assertions ``a_ports_distinct`` and ``a_unique_tags`` in every
+       directed and harness run
    * - LS-2
      - ``moves.S`` loses the shares of roots past K and of roots that name
        a lower root's register, which the K table did not count.
@@ -451,14 +452,16 @@ built in this release names the test that the test plan holds for it.
        0, and the plan set the bypass bit from the count.
      - throughput
      - The bit is set when the accepted count is nonzero.
-     - sharing buffer unit testbench
+     - directed test ``review_ls5_bypass_declined_at_limit`` and the sharing
+       buffer unit testbench
    * - LS-6
      - A bypass of p0 cannot be known in R1, so R1 may number its root,
        and a model that gives it none numbers later roots one lower.
      - specification fault
      - The numbering of a p0 bypass and of the moves that read it is left
        free, like that of a producer that leaves flight.
-     - interface specification, Declines
+     - directed test ``review_ls6_p0_bypass_numbering``, whose model accepts
+       either numbering
    * - LS-7
      - The K table's text said "numbered K or later" for counts of roots
        numbered above K.
@@ -470,5 +473,5 @@ built in this release names the test that the test plan holds for it.
        the proofs never reach the port limit or the bound per walked row.
      - verification gap
      - The formal build has one share port.
-     - formal build in the directed and harness tests; the proofs are run
-       with the formal environment
+     - directed test ``review_ls8_one_port`` and the formal build's directed
+       and harness tests; the proofs are run with the formal environment

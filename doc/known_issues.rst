@@ -41,18 +41,20 @@ Checks not built or outside CI
 Targets missed
 --------------
 
-- Move target. ``replay_moves`` eliminates 88.69% of the eligible moves of
-  ``moves.S`` (10,909 of 12,300) in both the default and the
+- Move target. ``replay_moves`` eliminates 89.57% of the eligible moves of
+  ``moves.S`` (11,017 of 12,300) in both the default and the
   move-elimination build, against at least 90% (``make test``). Of the
-  1,391 moves not eliminated, 1,174 meet the counter limit and 217 are
-  pre-declined on the free-entry count. The program keeps many registers
-  shared at once (a nine-way fan-out and long-lived sources).
-- ``replay_move_loop`` eliminates 648 moves of the move loop against the
+  1,283 moves not eliminated, 1,243 meet the counter limit, 39 have a root
+  past the four ports and 1 finds no free entry. The program keeps many
+  registers shared at once (a nine-way fan-out and long-lived sources). The
+  reference model, renaming the same groups with no limit but the buffer's
+  32 entries and 3-bit counters, eliminates 11,086 (90.13%).
+- ``replay_move_loop`` eliminates 670 moves of the move loop against the
   1,200 that the test asks, and every miss meets the counter limit. The
   loop's move source is never rewritten, and with 3-bit counters and commit
   several groups behind rename the entry returns to the limit after each
   trim. A decline costs no cycle, so the rename rate is not affected:
-  ``throughput_move_loop`` renames 6.000 µops a cycle with 1,369 moves
+  ``throughput_move_loop`` renames 6.000 µops a cycle with 1,474 moves
   eliminated, in both builds with move elimination.
 - Area ratio. The default build (move elimination and bypass) is 1.475
   times the plain build in ``make synth`` (19,636 against 13,309 µm²),
@@ -95,6 +97,22 @@ Targets missed
   the test asks. The figure is the test's own estimate, not a requirement.
   With random group cuts the trained distance keeps changing, so fewer
   loads are predicted. The run finds and recovers mismatches as intended.
+
+Failing tests
+-------------
+
+- ``ports_load_leaves_flight_read_by_move`` and ``replay_move_calls``
+  fail on the reference model. A trained load whose store has committed
+  before the load's group completes is predicted and not bypassed, with no
+  decline counted, and the block eliminates the move that reads the load
+  onto the load's own new register. The interface specification (Declines,
+  and Memory bypass, Sharing) says that the load and the moves that read it
+  are then renamed as ordinary µops. The elimination itself keeps values
+  right, because the load writes its register, so the specification or the
+  block must change, and the specification decides until then.
+  ``replay_move_calls`` stops at that check after 2,628 moves, all
+  eliminated, so the default build's figure for ``move_calls.c`` was not
+  measured on this release.
 
 Weaknesses
 ----------
@@ -191,9 +209,6 @@ Weaknesses
 - The Verilator waiver for ``SYNCASYNCNET`` on ``rst_ni`` is needed because
   ``disable iff`` counts as a synchronous use. It could hide a real
   synchronous use of the reset.
-- With the pre-decline on the free-entry count, a first offer is never
-  declined for a full buffer at the top level, so ``decline_full`` is
-  reached only in the sharing buffer's unit testbench.
 - The elaboration check reads the clock gate wrapper as a black box, and
   then warns that registers clock it through the enables. The warnings are
   expected and the check passes.

@@ -700,6 +700,10 @@ copies, narrow stores read back wide and loads after loads.
        fifth and the load and the move that reads it are declined, and
        before them, where it is bypassed and the last move's root is the
        fifth
+   * - ``ports_load_leaves_flight_read_by_move``
+     - a trained load whose store has committed before its group completes
+       is predicted and not bypassed, and the load and the move that reads
+       it are renamed as ordinary µops
    * - ``review_ls1_store_data_allocated``
      - a load bypassed from a store of its own group whose data register
        slot 0 allocates, beside a move of that register: the two roots

@@ -432,6 +432,45 @@ void ports_snapshot_capture_counts(Bench& b) {
   }
 }
 
+// A trained load whose store has committed before the load's group
+// completes is predicted and fails the flight test, so its bypass is not
+// offered. The load and the move that reads it are renamed as ordinary µops.
+void ports_load_leaves_flight_read_by_move(Bench& b) {
+  if (!needs_both(b)) return;
+  const Group store = at(0xb80, {access(sd(5, kBase, 32)), {addi(5, 5, 1)}});
+  const Group first = at(0xba0, {{add(24, 25, 26)}});
+  const Group second = at(0xbc0, {{add(27, 25, 26)}});
+  const Group load = at(0xbe0, {access(ld(6, kBase, 32)), {mv(7, 6)}});
+  constexpr unsigned kSweepEnd = 130;
+  if (b.since_reset() < kSweepEnd) b.run(static_cast<unsigned>(kSweepEnd - b.since_reset()));
+  b.fixed_history = 0;
+  b.commit_delay = 1;
+  unsigned bypassed = 0;
+  for (unsigned k = 0; k < 10 && !b.failed(); k++) {
+    const auto d = send_all(b, {store, first, second, load});
+    bypassed += d[3].out.slot[0].byp_load;
+    commit_everything(b);
+  }
+  b.check(bypassed >= 4, "the trained load was bypassed in fewer than four of ten iterations");
+
+  send_all(b, {store, first, second});
+  commit_everything(b);
+  const unsigned id = b.send(load);
+  wait_dispatch(b, id);
+  b.run(2);
+  if (b.failed()) return;
+  const uint64_t done = completed(b, id);
+  const DispatchRecord* d = b.dispatched(id);
+  std::ostringstream text;
+  text << "load after its committed store: expected byp_predicted and byp_declined, the load and the move "
+       << "renamed as ordinary µops; seen " << flag_at(b, done, &Events::byp_predicted) << ", "
+       << flag_at(b, done, &Events::byp_declined);
+  if (d) text << ", byp_load " << d->out.slot[0].byp_load << ", move_elim " << d->out.slot[1].move_elim;
+  b.check(d && flag_at(b, done, &Events::byp_predicted) && flag_at(b, done, &Events::byp_declined) &&
+              !d->out.slot[0].byp_load && !d->out.slot[1].move_elim,
+          text.str());
+}
+
 // REVIEW CASES
 
 // LS-1. A store of the group whose data register slot 0 allocates is the
@@ -593,6 +632,7 @@ void add_port_tests(std::vector<TestCase>& tests) {
   tests.push_back({"ports_bypass_among_roots", ports_bypass_among_roots, true});
   tests.push_back({"ports_walk_four_roots", ports_walk_four_roots, true});
   tests.push_back({"ports_snapshot_capture_counts", ports_snapshot_capture_counts, true});
+  tests.push_back({"ports_load_leaves_flight_read_by_move", ports_load_leaves_flight_read_by_move, true});
   tests.push_back({"review_ls1_store_data_allocated", review_ls1_store_data_allocated, true});
   tests.push_back({"review_ls5_bypass_declined_at_limit", review_ls5_bypass_declined_at_limit, true});
   tests.push_back({"review_ls6_p0_bypass_numbering", review_ls6_p0_bypass_numbering, true});

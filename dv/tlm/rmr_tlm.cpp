@@ -278,6 +278,7 @@ class TlmState {
   void undo_shares(uint64_t t, const std::function<bool(const ShareUndo&)>& due);
   void settle_undone(uint64_t t);
   std::vector<int> undone_;  // entries a restore or walk step lowered this cycle
+  bool no_entry_ = false;    // a share of the group found no entry free, reported after its roots
   void buffer_steps(uint64_t t);
   void trim_entries(uint64_t t, bool recovering, bool unseen, const Events& e);
   unsigned entries_used() const;
@@ -695,7 +696,10 @@ void TlmState::check_roots(uint64_t t, const GroupShares& shares, const Events& 
   for (unsigned i = 0; i < cfg_.width; i++) {
     if (shares.share[i] && !shares.root[i].known && shares.accepted[i]) {
       std::ostringstream text;
-      text << "slot " << i << " reads a predicted load that was not bypassed, yet it was eliminated";
+      text << "slot " << i << " reads the predicted load of slot " << shares.root[i].index
+           << ", which was not bypassed, yet it was eliminated (load p" << shares.root[i].preg
+           << "; byp_predicted " << e.byp_predicted << " byp_declined " << e.byp_declined << ", declines "
+           << e.decline_saturated << "/" << e.decline_full << "/" << e.decline_ports << ")";
       fail(t, text.str());
       return;
     }
@@ -1177,6 +1181,33 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, const Events& e
   counts.eligible_load = first_load >= 0;
   counts.no_bypass = pending.no_bypass;
 
+  // A group never dispatched shows only its count of eliminated moves, so
+  // they are placed in slot order where the buffer has room for them, which
+  // keeps the entries the model holds within the buffer's size.
+  unsigned guess_free = 0;
+  for (const Entry& entry : entries_at_start_) guess_free += !entry.valid;
+  std::map<unsigned, unsigned> guess_added;
+  auto guess_fits = [&](bool fp, unsigned preg) {
+    const unsigned tag = preg + (fp ? kFpTag : 0);
+    unsigned& added = guess_added[tag];
+    int referenced = -1;
+    for (const Entry& start : entries_at_start_) {
+      if (start.valid && !start.zombie && start.fp == fp && start.preg == preg) referenced = start.referenced;
+    }
+    const int limit = (1 << cfg_.counter_bits) - 1;
+    bool fits = false;
+    if (referenced >= 0) {
+      fits = referenced + static_cast<int>(added) < limit;
+    } else if (added > 0) {
+      fits = static_cast<int>(added) < limit;
+    } else if (guess_free > 0) {
+      fits = true;
+      guess_free--;
+    }
+    added += fits;
+    return fits;
+  };
+
   const unsigned rows_in_flight = rows_live();
   Row& row = rows_[next_row_];
   row = Row{};
@@ -1244,7 +1275,7 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, const Events& e
           return;
         }
       } else {
-        eliminated = from_zero || optional > 0;
+        eliminated = from_zero || (optional > 0 && guess_fits(u.cls.rd.fp, root));
         if (!from_zero && eliminated) optional--;
       }
     }
@@ -1454,6 +1485,8 @@ void TlmState::rename(const Cycle& c, const DispatchGroup* seen, const Events& e
     }
   }
   if (seen && (cfg_.movelim || cfg_.membyp)) check_roots(t, shares, e);
+  if (no_entry_) fail(t, "model: a share finds no entry free at the start of the cycle");
+  no_entry_ = false;
   row.renamed = count;
   row.length = count;
   counts.renamed = count;
@@ -1719,7 +1752,8 @@ bool TlmState::share_entry(uint64_t t, bool fp, unsigned preg, bool bypass) {
     state.entry = static_cast<int>(index);
     return true;
   }
-  fail(t, "model: a share finds no entry free at the start of the cycle");
+  (void)t;
+  no_entry_ = true;
   return false;
 }
 

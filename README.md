@@ -75,8 +75,8 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Decode ready after a checkpointed mispredict | at most 2 cycles | largest 2 | `make test` |
 | Decode ready after a walked mispredict, less the rows walked | at most 2 cycles | largest 2 | `make test` |
 | µops renamed a cycle on a loop whose move source is never rewritten | 6 | 6.000 in the default and move-elimination builds (`throughput_move_loop`, `movelim_throughput_move_loop`, `share_loop_source_never_rewritten`) | `make test` |
-| Eligible moves eliminated on `moves.S` | at least 90% | 88.69% in both builds (missed; table below) | `make test` |
-| Eligible moves eliminated on `move_calls.c` (gcc -O2) | at least 90% | 100.00% in both builds (met) | `make test` |
+| Eligible moves eliminated on `moves.S` | at least 90% | 89.57% in both builds (missed; table below) | `make test` |
+| Eligible moves eliminated on `move_calls.c` (gcc -O2) | at least 90% | 100.00% in the move-elimination build (met); the default build's run stops at a model check | `make test` |
 | Loads bypassed on `store_reload.S` (default build, whole groups) | counted | 1,613 of 1,936 predicted, no mismatch (`bypass_store_reload`) | `make test` |
 | Bypass mismatches found and recovered on `store_reload.S` with recoveries | recovered | 37 flushes, 2,533 bypasses, Spike log matched (`bypass_recovery_store_reload`) | `make test` |
 | Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +250.5 ps; default -90.1 ps (missed) | `make synth` |
@@ -109,16 +109,20 @@ mappings and either holds an entry already or finds one of the 32 free, a
 mapping lives until the commit of its overwrite, and an entry is held only
 while its register has two or more live mappings.
 
-| Program and build | Eligible | Not eliminated | Counter at its limit | No entry free, 32 in use | Pre-declined, an entry free | Other | Shared with no limit, peak and mean | Allowed by the sizes |
+| Program and build | Eligible | Not eliminated | Counter at its limit | No entry free | Root past the ports | Other | Shared with no limit, peak and mean | Allowed by the sizes |
 |---|---|---|---|---|---|---|---|---|
-| `moves.S`, default | 12,300 | 1,391 | 1,174 | 0 | 217 | 0 | 31, 25.98 | 11,084 (90.11%) |
-| `moves.S`, move elimination | 12,300 | 1,391 | 1,174 | 0 | 217 | 0 | 31, 25.98 | 11,084 (90.11%) |
-| `move_calls.c`, default | 11,773 | 0 | 0 | 0 | 0 | 0 | 26, 20.05 | 11,773 (100.00%) |
+| `moves.S`, default | 12,300 | 1,283 | 1,243 | 1 | 39 | 0 | 31, 25.84 | 11,086 (90.13%) |
+| `moves.S`, move elimination | 12,300 | 1,283 | 1,243 | 1 | 39 | 0 | 31, 25.84 | 11,086 (90.13%) |
+| `move_calls.c`, default | not measured | | | | | | | |
 | `move_calls.c`, move elimination | 11,724 | 0 | 0 | 0 | 0 | 0 | 26, 20.06 | 11,724 (100.00%) |
 
-`moves.S` meets the 90% target in neither build, and `move_calls.c` meets
-it in both. The sizes alone would allow 90.11% on `moves.S`, 175 moves more
-than the block eliminates. The synthesis slacks take an ideal clock and wire loads by
+`moves.S` meets the 90% target in neither build (89.57%), and
+`move_calls.c` meets it in the move-elimination build. The sizes alone
+would allow 90.13% on `moves.S`, 69 moves more than the block eliminates.
+The default build's run of `move_calls.c` stops at a check of the
+reference model after 2,628 moves, all eliminated (see
+`doc/known_issues.rst`, Failing tests), so its row was not measured on this
+release. The synthesis slacks take an ideal clock and wire loads by
 fan-out. Layout, with real wires and the router's repair, meets 400 MHz where the synthesis estimate does not. `make coverage` was not run on this release's RTL: on the RTL before the decline change it gave 99.7% of lines and 98.7% of branches in the default build and 99.9% and 99.7% in the plain build (99.2% and 97.0%, 94.6% and 86.9% without the listed exclusions). `make gates` was run on the RTL before the decline change only. `make mutants-equiv` was run for M45 alone. The `train_dropped` count is high on the store-reload runs
 (2,878 in `bypass_store_reload`). How it splits between extra loads and
 stores of a commit, load entries that give way to a store in the same bank
