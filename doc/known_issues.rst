@@ -216,7 +216,8 @@ Weaknesses
 - Whether a predicted load whose producer leaves flight, or whose value
   register is p0, holds a root number is left free by the specification,
   so a group with more roots than ports around such a load has two allowed
-  outcomes, which a model must both accept.
+  outcomes. The reference model tries the load without a number, at its
+  own slot and at the first move that reads it, and accepts any of them.
 - The formal build has one share port, so its groups reach the port limit,
   but ``make formal`` was not run on this RTL.
 - The elaboration check reads the clock gate wrapper as a black box, and
