@@ -52,8 +52,11 @@ Targets missed
   1,283 moves not eliminated, 1,243 meet the counter limit, 39 belong to a
   root past the four share ports and one finds the buffer full. The
   program keeps many registers shared at once (a nine-way fan-out and
-  long-lived sources). ``replay_move_calls`` eliminates all 11,773 moves of
-  ``move_calls.c``.
+  long-lived sources). The reference model, renaming the same groups with
+  no limit but the buffer's 32 entries and 3-bit counters, eliminates
+  11,086 (90.13%). ``replay_move_calls`` eliminated all 11,773 moves of
+  ``move_calls.c`` with the reference model before its checks of roots and
+  ports, and with them it stops at the case under Failing tests.
 - ``replay_move_loop`` eliminates 670 moves of the move loop against the
   1,200 that the test asks, and every miss meets the counter limit. The
   loop's move source is never rewritten, and with 3-bit counters and commit
@@ -101,6 +104,22 @@ Targets missed
   With random group cuts the trained distance keeps changing, so fewer
   loads are predicted. The run finds and recovers mismatches as intended.
 
+Failing tests
+-------------
+
+- ``ports_load_leaves_flight_read_by_move`` and ``replay_move_calls``
+  fail on the reference model. A trained load whose store has committed
+  before the load's group completes is predicted and not bypassed, with no
+  decline counted, and the block eliminates the move that reads the load
+  onto the load's own new register. The interface specification (Declines,
+  and Memory bypass, Sharing) says that the load and the moves that read it
+  are then renamed as ordinary µops. The elimination itself keeps values
+  right, because the load writes its register, so the specification or the
+  block must change, and the specification decides until then.
+  ``replay_move_calls`` stops at that check after 2,628 moves, all
+  eliminated, so the default build's figure for ``move_calls.c`` was not
+  measured on this release.
+
 Weaknesses
 ----------
 
@@ -109,12 +128,6 @@ Weaknesses
   valids and the pop counts go unknown. The tests drive known values, and
   the synthesized netlist started from unknown state keeps every control
   output known (``make gates``), so only the assertion sees it.
-- ``mispredict_moves`` no longer reaches its cover point
-  ``restore_counts_equal`` (a restore that leaves ``committed`` equal to
-  ``referenced``), and fails on it. Entries shared only by moves now trim
-  as soon as an overwrite commits, so an entry seldom holds ``committed``
-  at a restore in that run. ``mixed_sort`` still reaches the point and
-  requires it.
 - Bypass weaknesses found by the review of its plan: a reload of a
   loop-invariant value chains every bypass onto one register, which
   saturates, and the buffer declines each such bypass at the limit (design
@@ -123,12 +136,6 @@ Weaknesses
   train a false distance (BY-10). The predictor's dropped-store barrier is
   never retired, so once it is about 1,024 rows old it can block training
   of short distances until the next dropped store.
-- The directed test ``bypass_replay_commit_in_flight`` fails its cover
-  condition: a load group declined in the cycle in which the commit of its
-  producer's row is accepted, or the one after. The test sends the store
-  and load groups back to back, and without a replay cycle the load group
-  completes before the store's row can commit. The test needs a gap
-  between the two groups to reach the case again.
 - Which loads are bypassed is taken from the block and checked against the
   rules, not predicted: the model does not hold the predictor's tables.
   The predictor is checked cycle by cycle against its own model only in
@@ -186,7 +193,10 @@ Weaknesses
 - The model does not check the ``stall_*`` events or ``byp_mismatch``, and
   does not check the free and row counts during a recovery, where the
   specification leaves them open. Which moves are eliminated is taken from
-  the block and checked against the rules, not predicted. The harness
+  the block and checked against the root, port and buffer rules. Where a
+  predicted load was not bypassed, its value register cannot be seen, so a
+  later root of its group may be declined for the ports or accepted, and
+  the load's own shares may count under any decline cause. The harness
   checks the four stall events and ``byp_mismatch`` away from resets and
   recoveries, and the register stalls only for groups that offer no share.
   ``stall_recovery`` is not checked.
@@ -207,7 +217,8 @@ Weaknesses
 - Whether a predicted load whose producer leaves flight, or whose value
   register is p0, holds a root number is left free by the specification,
   so a group with more roots than ports around such a load has two allowed
-  outcomes, which a model must both accept.
+  outcomes. The reference model tries the load without a number, at its
+  own slot and at the first move that reads it, and accepts any of them.
 - The formal build has one share port, so its groups reach the port limit,
   but ``make formal`` was not run on this RTL.
 - The elaboration check reads the clock gate wrapper as a black box, and
