@@ -52,6 +52,15 @@ module rmr_bypass_pred
     );
   end
 
+  // Age sweep: row granules of at least R rows
+  localparam int unsigned GranuleBits = $clog2(Rows);
+  localparam int unsigned AgeBits = SeqRowBits - GranuleBits;
+  localparam int unsigned AgeWaitBits = 2;
+
+  if (AgeBits < 2) begin : g_age_check
+    $error("sequence rows need two bits above the row count");
+  end
+
   localparam int unsigned SweepWords = rmr_max(
       rmr_max(Cfg.PredBaseEntries, Cfg.PredTagEntries), SdtWords
   );
@@ -153,16 +162,25 @@ module rmr_bypass_pred
   endfunction
 
   // RESET SWEEP
+  // The sweep pointer goes on as the age pointer once the reset sweep ends.
   logic                 sweep_q;
   logic [SweepBits-1:0] sweep_word_q;
+  logic [SweepBits-1:0] sweep_word_next;
+  logic                 age_read;
+
+  assign sweep_word_next = sweep_word_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_q      <= 1'b1;
       sweep_word_q <= '0;
-    end else if (sweep_q) begin
-      sweep_q      <= sweep_word_q != SweepBits'(SweepWords - 1);
-      sweep_word_q <= sweep_word_q + 1'b1;
+    end else begin
+      if (sweep_q) begin
+        sweep_q <= sweep_word_q != SweepBits'(SweepWords - 1);
+      end
+      if (sweep_q || age_read) begin
+        sweep_word_q <= sweep_word_next;
+      end
     end
   end
 
@@ -172,9 +190,12 @@ module rmr_bypass_pred
   logic                          train_go;
   logic                          load_valid;
   logic                          load_trains;
+  logic                          load_read;
+  logic                          load_read_lost;
   logic                          store_valid;
   logic       [SdtIndexBits-1:0] load_index;
   logic       [SdtIndexBits-1:0] store_index;
+  logic       [  SeqRowBits-1:0] request_row;
   sdt_entry_t                    load_entry;
   sdt_entry_t                    store_entry;
   logic                          shared_bank;
@@ -191,6 +212,9 @@ module rmr_bypass_pred
 
   assign load_index = sdt_index(train_req_i.load_addr);
   assign store_index = sdt_index(train_req_i.store_addr);
+  // Commit gives the load, the store and the dropped stores of a request one
+  // row, in every request.
+  assign request_row = train_req_i.load_seq[SlotBits+:SeqRowBits];
 
   assign load_entry = sdt_entry_t'({2'b11, train_req_i.load_fp, train_req_i.load_seq});
   // A narrower store leaves its entry invalid.
@@ -209,43 +233,130 @@ module rmr_bypass_pred
   // An older store of the same request is the load's producer.
   assign forward = load_valid && store_valid && !train_req_i.store_younger && same_entry;
 
+  // A forwarded load needs no read. An age read that has waited its limit
+  // takes the read ports, and the load then trains nothing.
+  assign load_read = load_trains && !forward;
+  assign load_read_lost = load_read && age_read;
+
+  // AGE SWEEP
+  // Sequence rows wrap, so every word is read in turn through the idle read
+  // ports and its old entries are cleared at the next edge. Age is counted in
+  // granules of 2^GranuleBits rows against the latest request. Once a whole
+  // lap of the sweep has passed without a request every entry counts as old.
+  logic                                 age_read_q;
+  logic [AgeWaitBits-1:0]               age_wait_q;
+  logic [    AgeBits-1:0]               now_granule_q;
+  logic [    AgeBits-1:0]               last_granule;
+  logic                                 lap_request_q;  // a request in this lap
+  logic [            1:0]               quiet_laps_q;
+  logic [   SdtBanks-1:0]               age_hit_q;  // training wrote the word at the read
+  logic [   SdtBanks-1:0][LaneBits-1:0] age_hit_lane_q;
+  logic [   SdtBanks-1:0]               age_hit;
+  logic [   SdtBanks-1:0][LaneBits-1:0] age_hit_lane;
+  logic [SdtWordBits-1:0]               age_word;
+  logic [SdtWordBits-1:0]               clear_word;
+  logic                                 lap_end;
+  logic                                 expire_all;
+  logic [   SdtBanks-1:0][SdtLanes-1:0] clear_lanes;
+  logic [   SdtBanks-1:0]               clear;
+
+  assign age_read     = !sweep_q && (!load_read || age_wait_q == '1);
+  assign age_word     = SdtWordBits'(sweep_word_next);
+  assign clear_word   = SdtWordBits'(sweep_word_q);
+  assign lap_end      = age_read && age_word == '1;
+  assign expire_all   = quiet_laps_q != '0;
+  assign last_granule = now_granule_q - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_read_q     <= 1'b0;
+      age_wait_q     <= '0;
+      now_granule_q  <= '0;
+      lap_request_q  <= 1'b0;
+      quiet_laps_q   <= '0;
+      age_hit_q      <= '0;
+      age_hit_lane_q <= '0;
+    end else begin
+      age_read_q     <= age_read;
+      age_hit_q      <= age_hit;
+      age_hit_lane_q <= age_hit_lane;
+      if (age_read) begin
+        age_wait_q <= '0;
+      end else if (!sweep_q) begin
+        age_wait_q <= age_wait_q + 1'b1;
+      end
+      if (train_go) begin
+        now_granule_q <= request_row[SeqRowBits-1-:AgeBits];
+      end
+      lap_request_q <= !lap_end && (lap_request_q || train_go);
+      if (train_go) begin
+        quiet_laps_q <= '0;
+      end else if (lap_end && !lap_request_q && quiet_laps_q != '1) begin
+        quiet_laps_q <= quiet_laps_q + 1'b1;
+      end
+    end
+  end
+
   // BARRIER
-  // Youngest store that commit dropped. Its entry may be stale, so a table
-  // entry older than it gives no distance. A request's own dropped store
-  // overrides the register when it is older than the load, and always
-  // updates it. Both share the load's row, so the slots order them.
+  // Youngest store that commit dropped or the age sweep displaced. Its entry
+  // may be stale, so a table entry older than it gives no distance. A
+  // request's own dropped store overrides the register when it is older than
+  // the load, and always updates it. Both share the load's row, so the slots
+  // order them. The register is retired once a request is R rows past it, or
+  // after two laps without a request, by when the sweep has cleared every
+  // older entry.
   logic                  barrier_valid_q;
-  logic [   SeqBits-1:0] barrier_q;
+  logic [   SeqBits-1:0] barrier_q;  // data, not reset
   logic                  barrier_own;
   logic                  barrier_valid;
-  logic [SeqRowBits-1:0] barrier_row;
+  logic                  barrier_set;
+  logic                  barrier_retire;
   logic [  SlotBits-1:0] barrier_slot;
   logic [SeqRowBits-1:0] barrier_age;
+  logic                  store_lost;
+
+  assign barrier_set = train_go && (train_req_i.store_dropped || store_lost);
+  assign barrier_retire = (train_go && barrier_age >= SeqRowBits'(Rows)) || quiet_laps_q[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       barrier_valid_q <= 1'b0;
-      barrier_q       <= '0;
-    end else if (train_go && train_req_i.store_dropped) begin
+    end else if (barrier_set) begin
       barrier_valid_q <= 1'b1;
-      barrier_q       <= train_req_i.dropped_seq;
+    end else if (barrier_retire) begin
+      barrier_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (barrier_set) begin
+      barrier_q <= {
+        request_row,
+        store_lost ? train_req_i.store_seq[SlotBits-1:0] : train_req_i.dropped_seq[SlotBits-1:0]
+      };
     end
   end
 
   assign barrier_own = train_req_i.store_dropped
       && train_req_i.dropped_seq[SlotBits-1:0] < train_req_i.load_seq[SlotBits-1:0];
   assign barrier_valid = barrier_own || barrier_valid_q;
-  assign {barrier_row, barrier_slot} = barrier_own ? train_req_i.dropped_seq : barrier_q;
-  assign barrier_age = train_req_i.load_seq[SlotBits+:SeqRowBits] - barrier_row;
+  assign barrier_slot = barrier_own ? train_req_i.dropped_seq[SlotBits-1:0]
+      : barrier_q[SlotBits-1:0];
+  assign barrier_age = barrier_own ? '0 : request_row - barrier_q[SlotBits+:SeqRowBits];
 
   // STORE DISTANCE TABLE
   logic [SdtBanks-1:0][SdtDataBits-1:0] sdt_read_data;
+  logic [SdtBanks-1:0]                  load_lost;
+  logic [SdtBanks-1:0]                  store_lost_bank;
 
   for (genvar bank = 0; bank < SdtBanks; bank++) begin : g_sdt_bank
+    logic                          load_due;
+    logic                          store_due;
     logic                          load_here;
     logic                          store_here;
     logic       [SdtIndexBits-1:1] write_index;  // bank bit left off
     sdt_entry_t                    write_entry;
+    sdt_entry_t [    SdtLanes-1:0] age_entries;
     logic                          read;
     logic                          write;
     logic       [ SdtWordBits-1:0] read_word;
@@ -253,26 +364,50 @@ module rmr_bypass_pred
     logic       [ SdtDataBits-1:0] write_data;
     logic       [ SdtDataBits-1:0] write_mask;
 
-    assign load_here = load_write && (load_index[0] == 1'(bank));
-    assign store_here = store_write && (store_index[0] == 1'(bank));
+    // Old entries of the word read at the last edge, less the lane that
+    // training wrote at that edge
+    assign age_entries = sdt_read_data[bank];
+    for (genvar lane = 0; lane < SdtLanes; lane++) begin : g_lane
+      logic [AgeBits-1:0] granule;
+      assign granule = age_entries[lane].row[SeqRowBits-1-:AgeBits];
+      assign clear_lanes[bank][lane] = age_read_q && age_entries[lane].valid
+          && (expire_all || (granule != now_granule_q && granule != last_granule))
+          && !(age_hit_q[bank] && age_hit_lane_q[bank] == LaneBits'(lane));
+    end
+    assign clear[bank] = |clear_lanes[bank];
+
+    // A clear takes the write port, and a training write of that edge is lost.
+    assign load_due = load_write && (load_index[0] == 1'(bank));
+    assign store_due = store_write && (store_index[0] == 1'(bank));
+    assign load_here = load_due && !clear[bank];
+    assign store_here = store_due && !clear[bank];
+    assign load_lost[bank] = load_due && clear[bank];
+    assign store_lost_bank[bank] = store_due && clear[bank];
     assign write_index = load_here ? load_index[SdtIndexBits-1:1] : store_index[SdtIndexBits-1:1];
     assign write_entry = load_here ? load_entry : store_entry;
 
-    assign read = load_trains && (load_index[0] == 1'(bank));
-    assign read_word = load_index[SdtIndexBits-1-:SdtWordBits];
-    assign write = sweep_q || load_here || store_here;
-    assign write_word  = sweep_q ? SdtWordBits'(sweep_word_q) : write_index[SdtIndexBits-1-:SdtWordBits];
+    assign read = age_read || (load_read && (load_index[0] == 1'(bank)));
+    assign read_word = age_read ? age_word : load_index[SdtIndexBits-1-:SdtWordBits];
+    assign write = sweep_q || clear[bank] || load_here || store_here;
 
     always_comb begin
-      write_data = sweep_q ? '0 : {SdtLanes{write_entry}};
-      write_mask = '1;
-      if (!sweep_q) begin
-        for (int unsigned lane = 0; lane < SdtLanes; lane++) begin
-          write_mask[lane*SdtEntryBits+:SdtEntryBits] =
-              {SdtEntryBits{write_index[1+:LaneBits] == LaneBits'(lane)}};
-        end
+      if (sweep_q) begin
+        write_word = SdtWordBits'(sweep_word_q);
+      end else if (clear[bank]) begin
+        write_word = clear_word;
+      end else begin
+        write_word = write_index[SdtIndexBits-1-:SdtWordBits];
+      end
+      write_data = (sweep_q || clear[bank]) ? '0 : {SdtLanes{write_entry}};
+      for (int unsigned lane = 0; lane < SdtLanes; lane++) begin
+        write_mask[lane*SdtEntryBits+:SdtEntryBits] = {SdtEntryBits{
+            sweep_q || (clear[bank] ? clear_lanes[bank][lane]
+            : write_index[1+:LaneBits] == LaneBits'(lane))}};
       end
     end
+
+    assign age_hit[bank] = age_read && (load_here || store_here) && write_word == age_word;
+    assign age_hit_lane[bank] = write_index[1+:LaneBits];
 
     rmr_ram_1r1w #(
         .Words(SdtWords),
@@ -289,25 +424,39 @@ module rmr_bypass_pred
     );
   end
 
+  assign store_lost = |store_lost_bank;
+
   // TRAINING, SECOND CYCLE
+  // A forwarded store shares the load's row, so only its class and slot are
+  // kept, and a barrier R rows or more back blocks no distance.
+  typedef struct packed {
+    rmr_provider_e       provider;
+    logic [ConfBits-1:0] conf;
+    logic [DistBits-1:0] dist_row;
+    logic [SlotBits-1:0] dist_slot;
+    logic                mismatch;
+  } train_info_t;
+
   typedef struct packed {
     logic                    load_fp;
     logic [SeqRowBits-1:0]   load_row;
     logic [SlotBits-1:0]     load_slot;
     logic [Cfg.PcBits-1:0]   pc;
     logic [Cfg.HistBits-1:0] history;
-    pred_info_t              info;
+    train_info_t             info;
     logic                    bank;
     logic [LaneBits-1:0]     lane;
     logic                    forward;
-    sdt_entry_t              forward_entry;
+    logic                    forward_wide;
+    logic                    forward_fp;
+    logic [SlotBits-1:0]     forward_slot;
     logic                    barrier_valid;
-    logic [SeqRowBits-1:0]   barrier_age;
+    logic [DistBits-1:0]     barrier_age;
     logic [SlotBits-1:0]     barrier_slot;
   } train_stage_t;
 
   logic         t2_q;
-  train_stage_t t2_q_data;  // data, not reset
+  train_stage_t t2_q_data;  // data, not reset, loaded in every cycle
   train_stage_t t2_d_data;
 
   always_comb begin
@@ -315,13 +464,21 @@ module rmr_bypass_pred
     {t2_d_data.load_row, t2_d_data.load_slot} = train_req_i.load_seq;
     t2_d_data.pc = train_req_i.load_pc;
     t2_d_data.history = train_req_i.history;
-    t2_d_data.info = train_req_i.info;
+    t2_d_data.info = '{
+        provider: train_req_i.info.provider,
+        conf: train_req_i.info.conf,
+        dist_row: train_req_i.info.dist_row,
+        dist_slot: train_req_i.info.dist_slot,
+        mismatch: train_req_i.info.mismatch
+    };
     t2_d_data.bank = load_index[0];
     t2_d_data.lane = load_index[1+:LaneBits];
     t2_d_data.forward = forward;
-    t2_d_data.forward_entry = store_entry;
-    t2_d_data.barrier_valid = barrier_valid;
-    t2_d_data.barrier_age = barrier_age;
+    t2_d_data.forward_wide = train_req_i.store_wide;
+    t2_d_data.forward_fp = train_req_i.store_fp;
+    t2_d_data.forward_slot = train_req_i.store_seq[SlotBits-1:0];
+    t2_d_data.barrier_valid = barrier_valid && barrier_age < SeqRowBits'(Rows);
+    t2_d_data.barrier_age = DistBits'(barrier_age);
     t2_d_data.barrier_slot = barrier_slot;
   end
 
@@ -329,14 +486,12 @@ module rmr_bypass_pred
     if (!rst_ni) begin
       t2_q <= 1'b0;
     end else begin
-      t2_q <= load_trains;
+      t2_q <= load_trains && !load_read_lost;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_trains) begin
-      t2_q_data <= t2_d_data;
-    end
+    t2_q_data <= t2_d_data;
   end
 
   // Actual distance
@@ -348,10 +503,22 @@ module rmr_bypass_pred
   distance_t                   actual;
 
   assign read_entries = sdt_read_data[t2_q_data.bank];
-  assign producer = t2_q_data.forward ? t2_q_data.forward_entry : read_entries[t2_q_data.lane];
+  always_comb begin
+    producer = read_entries[t2_q_data.lane];
+    if (t2_q_data.forward) begin
+      producer = '{
+          valid: t2_q_data.forward_wide,
+          load: 1'b0,
+          fp: t2_q_data.forward_fp,
+          row: t2_q_data.load_row,
+          slot: t2_q_data.forward_slot
+      };
+    end
+  end
   assign seq_difference = t2_q_data.load_row - producer.row;
   assign before_barrier = t2_q_data.barrier_valid && !t2_q_data.forward
-      && (seq_difference > t2_q_data.barrier_age || (seq_difference == t2_q_data.barrier_age
+      && (seq_difference > SeqRowBits'(t2_q_data.barrier_age)
+      || (seq_difference == SeqRowBits'(t2_q_data.barrier_age)
       && producer.slot < t2_q_data.barrier_slot));
   assign actual_valid   = producer.valid && (producer.fp == t2_q_data.load_fp)
       && (seq_difference < SeqRowBits'(Rows))
@@ -439,9 +606,11 @@ module rmr_bypass_pred
       '{valid: 1'b1, tag: train_keys.long_tag, distance: new_distance, conf: new_conf}
       : '{valid: 1'b1, tag: train_keys.long_tag, distance: actual, conf: ConfBits'(1)};
 
+  // A load is counted once, whichever of its accesses was lost.
   assign train_dropped_o = ((train_valid_i && sweep_q)
       ? CountBits'(train_req_i.load_valid) + CountBits'(train_req_i.store_valid) : '0)
-      + CountBits'(bank_drop) + CountBits'(first_go && write_due);
+      + CountBits'(bank_drop || load_read_lost || (|load_lost)) + CountBits'(store_lost)
+      + CountBits'(first_go && write_due);
 
   // PREDICTOR TABLES
   // A lookup gives way to any training write, because the tables are read
@@ -589,11 +758,10 @@ module rmr_bypass_pred
     end
   end
 
+  // Loaded in every cycle, and read only in the cycle after a lookup
   always_ff @(posedge clk_i) begin
-    if (lookup_go) begin
-      short_tag_q <= lookup_keys.short_tag;
-      long_tag_q  <= lookup_keys.long_tag;
-    end
+    short_tag_q <= lookup_keys.short_tag;
+    long_tag_q  <= lookup_keys.long_tag;
   end
 
   assign current = look_q ? live : hold_q;
@@ -613,8 +781,8 @@ module rmr_bypass_pred
   assign pred_row_o       = look_q ? live_row : row_back(r1_row_i, hold_q.distance.row);
 
   // UNUSED
-  logic unused_request;
-  assign unused_request = ^{t2_q_data.info.lookup, producer.load};
+  logic unused_load_bit;
+  assign unused_load_bit = producer.load;
 
   // ASSERTIONS
   a_inputs_known :
@@ -670,6 +838,13 @@ module rmr_bypass_pred
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     train_go && train_req_i.store_dropped && train_req_i.store_valid
         |-> train_req_i.dropped_seq != train_req_i.store_seq);
+
+  a_age_read_waits_at_most :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !sweep_q && age_wait_q == '1 |-> age_read);
+
+  a_clear_after_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear != '0 |-> !sweep_q && age_read_q);
 
   a_one_writer_a_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -28,6 +28,18 @@ package rmr_bypass_pred_ref;
   localparam int Tables = 3;
   localparam int MaxConf = 3;
 
+  // Distance table layout: index bit 0 is the bank, the next two the lane, the rest the word.
+  localparam int SdtBanks = 2;
+  localparam int SdtLanes = 4;
+  localparam int SdtWords = SdtEntries / (SdtBanks * SdtLanes);
+
+  // Age sweep: row granules, the wait limit of an age read and the count of laps without a
+  // request
+  localparam int GranuleBits = $clog2(R);
+  localparam int AgeMask = (1 << (SeqRowBits - GranuleBits)) - 1;
+  localparam int AgeWaitMax = 3;
+  localparam int QuietLapsMax = 3;
+
   // One word of each macro at each edge, so the 128-word distance table macros set the length.
   // The first word is written at the first edge with reset high, which ends the cycle before
   // cycle 0, so the sweep holds for cycles 0 to 126.
@@ -256,6 +268,15 @@ package rmr_bypass_pred_ref;
     bit barrier_valid;  // youngest dropped store
     int barrier_row;
     int barrier_slot;
+    int age_word;  // next word that the age sweep reads
+    int age_wait;
+    bit age_read_last;  // a word was read for its age at the last edge
+    sdt_entry_t age_seen[SdtBanks][SdtLanes];
+    bit age_hit[SdtBanks];  // training wrote that word at the same edge
+    int age_hit_lane[SdtBanks];
+    int now_granule;
+    bit lap_request;  // a request in the current lap
+    int quiet_laps;  // laps without a request, saturating
     int coverage[string];
 
     function new();
@@ -284,6 +305,58 @@ package rmr_bypass_pred_ref;
       barrier_valid = 1'b0;
       barrier_row = 0;
       barrier_slot = 0;
+      age_word = 1 % SdtWords;
+      age_wait = 0;
+      age_read_last = 1'b0;
+      for (int b = 0; b < SdtBanks; b++) begin
+        age_hit[b] = 1'b0;
+        age_hit_lane[b] = 0;
+        for (int l = 0; l < SdtLanes; l++) age_seen[b][l] = '{default: 0};
+      end
+      now_granule = 0;
+      lap_request = 1'b0;
+      quiet_laps  = 0;
+    endfunction
+
+    function int sdt_at(int word, int lane, int bank);
+      return (word * SdtLanes + lane) * SdtBanks + bank;
+    endfunction
+
+    function bit forwards(request_t request);
+      return request.load_valid && request.store_valid && !request.store_younger &&
+          sdt_index(request.load_addr) == sdt_index(request.store_addr);
+    endfunction
+
+    // Age sweep decisions of the coming edge: whether a word is read for its age, whether that
+    // read takes the port from the load, and which entries of the word read at the last edge
+    // are cleared.
+    function bit plan(bit train_valid, request_t request, output bit read_lost,
+                      output bit clear[SdtBanks][SdtLanes]);
+      bit active;
+      bit load_read;
+      bit age_read;
+      active = age >= 0 && !sweeping();
+      load_read = train_valid && active && request.load_valid && request.info.lookup &&
+          !forwards(request);
+      age_read = active && (!load_read || age_wait == AgeWaitMax);
+      read_lost = load_read && age_read;
+      for (int b = 0; b < SdtBanks; b++) begin
+        for (int l = 0; l < SdtLanes; l++) begin
+          sdt_entry_t seen;
+          seen = age_seen[b][l];
+          clear[b][l] = age_read_last && seen.valid
+              && (quiet_laps != 0 || ((now_granule - (seen.row >> GranuleBits)) & AgeMask) >= 2)
+              && !(age_hit[b] && age_hit_lane[b] == l);
+        end
+      end
+      return age_read;
+    endfunction
+
+    function bit bank_cleared(bit clear[SdtBanks][SdtLanes], bit bank);
+      bit any;
+      any = 1'b0;
+      for (int l = 0; l < SdtLanes; l++) any |= clear[bank][l];
+      return any;
     endfunction
 
     function bit sweeping();
@@ -297,14 +370,49 @@ package rmr_bypass_pred_ref;
     endfunction
 
     // Expected train_dropped_o in this cycle
+    // A load is counted once, whichever of its accesses was lost.
     function int drops(bit lookup, bit lookup_first, bit lookup_load, bit train_valid,
                        request_t request);
       int total;
+      bit read_lost;
+      bit clear[SdtBanks][SdtLanes];
+      bit load_writes;
+      bit store_writes;
+      bit load_lost;
+      bit store_lost;
+      bit conflict;
+      bit load_bank;
+      bit store_bank;
       total = int'(first_wins(lookup, lookup_first, lookup_load));
       if (!train_valid || age < 0) return total;
       if (sweeping()) return total + int'(request.load_valid) + int'(request.store_valid);
-      if (request.load_valid && request.store_valid && bank_conflict(request)) total++;
+      void'(plan(train_valid, request, read_lost, clear));
+      load_bank  = sdt_index(request.load_addr) % SdtBanks != 0;
+      store_bank = sdt_index(request.store_addr) % SdtBanks != 0;
+      writers(request, load_writes, store_writes);
+      conflict   = request.load_valid && request.store_valid && bank_conflict(request);
+      load_lost  = load_writes && bank_cleared(clear, load_bank);
+      store_lost = store_writes && bank_cleared(clear, store_bank);
+      total += int'(conflict || read_lost || load_lost) + int'(store_lost);
       return total;
+    endfunction
+
+    // Distance table writes of a request before the age sweep takes any port
+    function void writers(request_t request, output bit load_writes, output bit store_writes);
+      int load_index;
+      int store_index;
+      load_index   = sdt_index(request.load_addr);
+      store_index  = sdt_index(request.store_addr);
+      load_writes  = request.load_valid;
+      store_writes = request.store_valid;
+      if (request.load_valid && request.store_valid) begin
+        if (load_index == store_index) begin
+          load_writes  = !request.store_younger;
+          store_writes = request.store_younger;
+        end else if (load_index[0] == store_index[0]) begin
+          load_writes = 1'b0;
+        end
+      end
     endfunction
 
     function bit bank_conflict(request_t request);
@@ -391,15 +499,19 @@ package rmr_bypass_pred_ref;
     endfunction
 
     // First training cycle: distance table read and writes at the same edge
-    function void train(request_t request);
+    function void train(request_t request, bit read_lost, bit clear[SdtBanks][SdtLanes],
+                        output bit wrote[SdtBanks], output int wrote_index[SdtBanks],
+                        output bit barrier_set);
       int load_index;
       int store_index;
+      int request_row;
       sdt_entry_t read;
       sdt_entry_t store_entry;
       sdt_entry_t load_entry;
       sdt_entry_t producer;
       bit load_writes;
       bit store_writes;
+      bit store_lost;
       bit actual_valid;
       int difference;
       bit use_barrier;
@@ -411,6 +523,10 @@ package rmr_bypass_pred_ref;
       load_index = sdt_index(request.load_addr);
       store_index = sdt_index(request.store_addr);
       read = sdt[load_index];
+      for (int b = 0; b < SdtBanks; b++) begin
+        wrote[b] = 1'b0;
+        wrote_index[b] = 0;
+      end
 
       store_entry.valid = request.store_wide;
       store_entry.load = 1'b0;
@@ -423,49 +539,74 @@ package rmr_bypass_pred_ref;
       load_entry.row = request.load_row;
       load_entry.slot = request.load_slot;
 
-      load_writes = request.load_valid;
-      store_writes = request.store_valid;
+      writers(request, load_writes, store_writes);
       if (request.load_valid && request.store_valid) begin
         if (load_index == store_index) begin
           bump("sdt_same_entry");
-          load_writes  = !request.store_younger;
-          store_writes = request.store_younger;
         end else if (load_index[0] == store_index[0]) begin
           bump(request.store_younger ? "sdt_bank_drop" : "sdt_bank_drop_older_store");
-          load_writes = 1'b0;
         end else begin
           bump("sdt_both_write");
         end
       end
+
+      // An age clear takes its bank's write port.
+      store_lost = 1'b0;
+      if (store_writes && bank_cleared(clear, store_index[0])) begin
+        store_writes = 1'b0;
+        store_lost   = 1'b1;
+        bump("age_displaces_store");
+      end
+      if (load_writes && bank_cleared(clear, load_index[0])) begin
+        load_writes = 1'b0;
+        bump("age_displaces_load");
+      end
       if (store_writes) begin
         sdt[store_index] = store_entry;
+        wrote[store_index%SdtBanks] = 1'b1;
+        wrote_index[store_index%SdtBanks] = store_index;
         bump(request.store_wide ? "sdt_store_wide" : "sdt_store_narrow");
       end
-      if (load_writes) sdt[load_index] = load_entry;
+      if (load_writes) begin
+        sdt[load_index] = load_entry;
+        wrote[load_index%SdtBanks] = 1'b1;
+        wrote_index[load_index%SdtBanks] = load_index;
+      end
 
       // The register is read before this request's own dropped store updates it.
       use_barrier = barrier_valid;
       barrier_at_row = barrier_row;
       barrier_at_slot = barrier_slot;
+      // Every sequence number of a request has the row of the load's field.
+      request_row = request.load_row % SeqRows;
       if (request.load_valid && request.store_dropped
           && request.dropped_slot < request.load_slot) begin
         use_barrier = 1'b1;
-        barrier_at_row = request.dropped_row;
+        barrier_at_row = request_row;
         barrier_at_slot = request.dropped_slot;
         bump("barrier_own");
       end
-      if (request.store_dropped) begin
+
+      // A displaced store is younger than any store that commit dropped. Otherwise a request R
+      // rows or more past the register retires it.
+      barrier_set = request.store_dropped || store_lost;
+      if (barrier_set) begin
         barrier_valid = 1'b1;
-        barrier_row   = request.dropped_row % SeqRows;
-        barrier_slot  = request.dropped_slot;
+        barrier_row   = request_row;
+        barrier_slot  = store_lost ? request.store_slot : request.dropped_slot;
         bump("barrier_update");
+      end else if (barrier_valid && (request_row - barrier_row + SeqRows) % SeqRows >= R) begin
+        barrier_valid = 1'b0;
+        bump("barrier_retired");
       end
 
       if (!request.load_valid) return;
       producer = read;
       blocked  = 1'b0;
-      if (request.store_valid && !request.store_younger && store_index == load_index) begin
+      if (forwards(request)) begin
+        // The store of the same request shares the load's row.
         producer = store_entry;
+        producer.row = request.load_row;
         bump("sdt_forward");
       end else if (use_barrier) begin
         difference = (request.load_row - producer.row + SeqRows) % SeqRows;
@@ -484,6 +625,10 @@ package rmr_bypass_pred_ref;
       if (producer.valid && producer.fp == request.load_fp && difference > R - 1) bump("far");
       if (producer.valid && producer.fp != request.load_fp) bump("class_differs");
       if (producer.valid && producer.row > request.load_row) bump("row_wrap");
+      if (read_lost) begin
+        bump("age_read_takes_load");
+        return;
+      end
       if (actual_valid) bump(producer.load ? "actual_from_load" : "actual_from_store");
       if (request.info.lookup) learn(request, actual_valid, difference, producer.slot);
       else bump("train_no_lookup");
@@ -522,11 +667,79 @@ package rmr_bypass_pred_ref;
       if (pending.size() != 0) bump("table_write_cycles");
       pending.delete();
 
+      age_edge(train_valid, request);
+      if (age < SweepCycles) age++;
+    endfunction
+
+    // Distance table and age sweep at one edge. Training reads the table before the edge's
+    // clears and writes, as does the age read.
+    function void age_edge(bit train_valid, request_t request);
+      bit age_read;
+      bit read_lost;
+      bit clear[SdtBanks][SdtLanes];
+      bit wrote[SdtBanks];
+      int wrote_index[SdtBanks];
+      bit barrier_set;
+      bit go;
+      bit lap_end;
+      int cleared_word;
+      sdt_entry_t seen[SdtBanks][SdtLanes];
+
+      go = train_valid && age >= 0 && !sweeping();
+      age_read = plan(train_valid, request, read_lost, clear);
+      for (int b = 0; b < SdtBanks; b++) begin
+        wrote[b] = 1'b0;
+        wrote_index[b] = 0;
+        for (int l = 0; l < SdtLanes; l++) seen[b][l] = sdt[sdt_at(age_word, l, b)];
+      end
+
+      barrier_set = 1'b0;
       if (train_valid && age >= 0) begin
         if (sweeping()) bump("sweep_drop");
-        else train(request);
+        else train(request, read_lost, clear, wrote, wrote_index, barrier_set);
       end
-      if (age < SweepCycles) age++;
+
+      cleared_word = (age_word + SdtWords - 1) % SdtWords;
+      for (int b = 0; b < SdtBanks; b++) begin
+        for (int l = 0; l < SdtLanes; l++) begin
+          if (clear[b][l]) begin
+            sdt[sdt_at(cleared_word, l, b)] = '{default: 0};
+            bump(quiet_laps != 0 ? "age_clear_quiet" : "age_clear");
+          end else if (age_read_last && age_hit[b] && age_hit_lane[b] == l) begin
+            bump("age_lane_spared");
+          end
+        end
+      end
+
+      // After two laps without a request the sweep has cleared every entry older than the
+      // barrier.
+      if (!barrier_set && quiet_laps >= 2 && barrier_valid) begin
+        barrier_valid = 1'b0;
+        bump("barrier_retired_quiet");
+      end
+
+      age_read_last = age_read;
+      for (int b = 0; b < SdtBanks; b++) begin
+        age_hit[b] = age_read && wrote[b] && wrote_index[b] / (SdtBanks * SdtLanes) == age_word;
+        age_hit_lane[b] = (wrote_index[b] / SdtBanks) % SdtLanes;
+        for (int l = 0; l < SdtLanes; l++) age_seen[b][l] = seen[b][l];
+      end
+      lap_end = age_read && age_word == SdtWords - 1;
+      if (age_read) begin
+        if (age_wait != 0) bump("age_read_waited");
+        age_word = (age_word + 1) % SdtWords;
+        age_wait = 0;
+      end else if (age >= 0 && !sweeping()) begin
+        age_wait++;
+      end
+      if (read_lost) bump("age_read_forced");
+      if (go) begin
+        now_granule = (request.load_row % SeqRows) >> GranuleBits;
+        quiet_laps  = 0;
+      end else if (lap_end && !lap_request && quiet_laps < QuietLapsMax) begin
+        quiet_laps++;
+      end
+      lap_request = !lap_end && (lap_request || go);
     endfunction
   endclass
   /* verilator lint_on DECLFILENAME */

@@ -386,6 +386,7 @@ module rmr_bypass_pred_tb;
     function request_t store_request(int addr, bit wide, bit fp, int row, int slot);
       request_t request;
       request = '{default: 0};
+      request.load_row = row % SeqRows;
       request.store_valid = 1'b1;
       request.store_wide = wide;
       request.store_fp = fp;
@@ -967,8 +968,6 @@ module rmr_bypass_pred_tb;
       probe("across the wrap", pc + 13, 0, 'h07c0, 1'b0, SeqRows + 5, 0, 1'b1, 9, 3);
       train(store_request('h07d0, 1'b1, 1'b0, 5, 3));
       probe("behind the wrap", pc + 14, 0, 'h07d0, 1'b0, SeqRows - 3, 0, 1'b0);
-      train(store_request('h07e0, 1'b1, 1'b0, 600, 1));
-      probe("stale by a full lap", pc + 15, 0, 'h07e0, 1'b0, 600 + SeqRows + 3, 0, 1'b1, 3, 1);
       end_test();
     endtask
 
@@ -1092,15 +1091,102 @@ module rmr_bypass_pred_tb;
       look(pc + 11, 0);
       expect_seen("forward ignores the barrier", 1'b1, make_info(1, 1, 0, 3));
 
-      // Never retired: a lap later the register blocks again
+      // A store 59 rows on retires the register.
       train(with_dropped(store_request('h02f1, 1'b1, 1'b0, 1000, 3), 1000, 2));
       train(store_request('h0320, 1'b1, 1'b0, 1059, 1));
       probe("barrier 60 rows old", pc + 14, 0, 'h0320, 1'b0, 1060, 0, 1'b1, 1, 1);
-      train(store_request('h0300, 1'b1, 1'b0, 1000 + SeqRows - 1, 1));
-      probe("barrier a lap old blocks", pc + 12, 0, 'h0300, 1'b0, 1002 + SeqRows, 0, 1'b0);
-      train(store_request('h0310, 1'b1, 1'b0, 1000 + SeqRows, 2));
-      probe("same number as the barrier passes", pc + 13, 0, 'h0310, 1'b0, 1003 + SeqRows, 0, 1'b1,
-            3, 2);
+      end_test();
+    endtask
+
+    // One request a cycle in commit order, each a load with lookup fields at one of four
+    // addresses of bank 1, so that the age sweep has to take the read ports.
+    task busy(int first_row, int rows);
+      for (int k = 0; k < rows; k++) begin
+        train(load_request('h0fe0, 0, 'h0e00 + 4 * (k % 4), 1'b0, first_row + k, 2, swept_info()));
+      end
+    endtask
+
+    function void expect_reached(string what, string name, int earlier);
+      checks++;
+      test_checks++;
+      if (model.count(name) == earlier) fail($sformatf("%s: %s not reached", what, name));
+    endfunction
+
+    // Rows advance at most one a cycle, so a full lap of sequence rows takes at least 1,024
+    // cycles. Every probe is preceded by an idle cycle, in which the age sweep reads, so that
+    // the probe's own read is never taken.
+    task test_wrap();
+      int pc;
+      int earlier;
+      pc = 'h00e1;
+      begin_test("wrap");
+
+      // Quiet: cleared in the second lap of the age sweep without a request
+      earlier = model.count("age_clear_quiet");
+      train(store_request('h0900, 1'b1, 1'b0, 200, 1));
+      idle(1100);
+      expect_reached("quiet lap", "age_clear_quiet", earlier);
+      probe("entry a lap old after a quiet gap", pc, 0, 'h0900, 1'b0, 200 + SeqRows + 3, 0, 1'b0);
+      train(store_request('h0910, 1'b1, 1'b0, 1300, 2));
+      idle(100);
+      probe("entry kept over 100 quiet cycles", pc + 1, 0, 'h0910, 1'b0, 1305, 0, 1'b1, 5, 2);
+
+      // Busy: forced age reads, and the entry cleared by its row age
+      earlier = model.count("age_read_forced");
+      train(store_request('h0920, 1'b1, 1'b0, 1400, 1));
+      busy(1401, 1020);
+      expect_reached("busy lap", "age_read_forced", earlier);
+      idle(1);
+      probe("entry a lap old after busy rows", pc + 2, 0, 'h0920, 1'b0, 1400 + SeqRows + 3, 0,
+            1'b0);
+
+      // R - 1 rows of traffic keep an entry
+      train(store_request('h0930, 1'b1, 1'b0, 2500, 3));
+      busy(2501, R - 2);
+      idle(1);
+      probe("entry R - 1 rows old after busy rows", pc + 3, 0, 'h0930, 1'b0, 2500 + R - 1, 0, 1'b1,
+            R - 1, 3);
+      end_test();
+    endtask
+
+    // The barrier register is retired by a request R rows past it, or after two laps of the age
+    // sweep without a request.
+    task test_barrier_age();
+      int pc;
+      int earlier;
+      pc = 'h00f2;
+      begin_test("barrier_age");
+
+      // R - 1 rows keep it and R rows retire it. The probes go back out of commit order to the
+      // barrier's row.
+      train(store_request('h0a00, 1'b1, 1'b0, 500, 1));
+      train(with_dropped(store_request('h0a11, 1'b1, 1'b0, 500, 4), 500, 3));
+      train(store_request('h0a21, 1'b1, 1'b0, 500 + R - 1, 0));
+      probe("barrier R - 1 rows old blocks", pc, 0, 'h0a00, 1'b0, 500, 4, 1'b0);
+      train(store_request('h0a30, 1'b1, 1'b0, 600, 1));
+      train(with_dropped(store_request('h0a41, 1'b1, 1'b0, 600, 4), 600, 3));
+      train(store_request('h0a51, 1'b1, 1'b0, 600 + R, 0));
+      probe("barrier R rows old retired", pc + 1, 0, 'h0a30, 1'b0, 600, 4, 1'b1, 0, 1);
+
+      // A lap of busy rows: a store in the barrier's row, older than it, trains
+      earlier = model.count("barrier_retired");
+      train(with_dropped(store_request('h0a61, 1'b1, 1'b0, 700, 4), 700, 3));
+      busy(701, 1020);
+      expect_reached("busy lap", "barrier_retired", earlier);
+      train(store_request('h0a70, 1'b1, 1'b0, 700 + SeqRows, 1));
+      idle(1);
+      probe("barrier a lap old after busy rows", pc + 2, 0, 'h0a70, 1'b0, 701 + SeqRows, 0, 1'b1, 1,
+            1);
+
+      // A lap of quiet cycles
+      earlier = model.count("barrier_retired_quiet");
+      train(with_dropped(store_request('h0a81, 1'b1, 1'b0, 1800, 4), 1800, 3));
+      idle(1100);
+      expect_reached("quiet lap", "barrier_retired_quiet", earlier);
+      train(store_request('h0a90, 1'b1, 1'b0, 1800 + SeqRows, 1));
+      idle(1);
+      probe("barrier a lap old after quiet cycles", pc + 3, 0, 'h0a90, 1'b0, 1801 + SeqRows, 0,
+            1'b1, 1, 1);
       end_test();
     endtask
 
@@ -1475,7 +1561,14 @@ module rmr_bypass_pred_tb;
           "barrier_same_row",
           "first_drops_writes",
           "first_no_writes",
-          "first_no_load"
+          "first_no_load",
+          "age_clear",
+          "age_lane_spared",
+          "age_read_waited",
+          "age_read_forced",
+          "age_displaces_load",
+          "age_displaces_store",
+          "barrier_retired"
       };
       minimum = '{
           2000,
@@ -1512,7 +1605,14 @@ module rmr_bypass_pred_tb;
           5,
           20,
           20,
-          5
+          5,
+          60,
+          20,
+          2000,
+          10,
+          5,
+          5,
+          150
       };
       foreach (names[k]) begin
         $display("COVER %s %0d", names[k], model.count(names[k]));
@@ -1558,6 +1658,8 @@ module rmr_bypass_pred_tb;
       test_row();
       test_barrier();
       test_barrier_reset();
+      test_wrap();
+      test_barrier_age();
       test_first();
       model.coverage.delete();
       for (int run = 0; run < RandomRuns; run++) test_random(run);
