@@ -312,7 +312,22 @@ bits of the group's history, zero-extended to the PC width. The tags are
 fold(pc, 8) ^ rev(fold(hs, 8)) for the short table and
 fold(pc, 8) ^ rev(fold(hl, 8)) for the long one, where rev reverses the
 order of 8 bits. A table entry uses the low bits of the macro's 20-bit
-word, and the base table leaves 9 bits unused.
+word, and the base table leaves 9 bits unused. The store distance table
+holds four entries in each 64-bit word, with index bit 0 as the bank, bits
+2 to 1 as the lane and bits 9 to 3 as the word. Its load bit is written but
+not read.
+
+We kept the two register-file macros for the distance table. An entry
+needs 14 bits that are read (valid, fp, the sequence row and slot), which
+is 14,336 bits for 1,024 entries. At about 0.042 µm² a bit even the
+single-port fakeram would need about 600 µm² for them, against 550 µm² for
+the two ``fakeregfile_128x64``. The platform's shapes under 550 µm² hold at
+most 12 bits an entry (three ``fakeram_512x8``), or 8 bits (two
+``fakeram_512x8``, one ``fakeram7_256x32`` or two ``fakeregfile_64x64``).
+A sequence row of 8 bits or fewer wraps at 256 rows, and an age sweep of
+128 or more words at one word a cycle cannot keep every entry younger than
+that. The single-port shapes would also put the load's read and write on
+one port, and ``fakeram_512x8`` would stretch the reset sweep to 512 cycles.
 
 A distance is a row difference (0 to R − 1) and the producer's slot. A
 commit sequence number is the number of rows the commit position has left,
@@ -369,7 +384,10 @@ is the oldest committed ld or fld with a destination, and the store the
 youngest committed store of any width. Other committed loads of those kinds
 and other stores are dropped and counted in ``train_dropped``. The load
 carries its row's lookup fields when it is the row's oldest eligible load.
-The request reaches the predictor in the cycle after C2.
+The load, the store and the dropped stores of a request lie in one commit
+row, and commit gives that row in the load's sequence number of every
+request, with or without a load. The predictor takes the request's row from
+there. The request reaches the predictor in the cycle after C2.
 
 In the first training cycle the distance table is read at the load's index,
 and written at the same edge:
@@ -385,7 +403,8 @@ and written at the same edge:
 
 A read returns the entry as it was before the writes of the same edge. The
 load's actual producer is the store of the same request when that store is
-older and has the same index, and otherwise the entry read. The actual
+older and has the same index, and otherwise the entry read. Such a store
+lies in the load's row, so only its class and slot are kept. The actual
 distance is valid when that entry is valid, has the load's class, and its
 row difference (load's sequence row less the entry's, modulo 2^10) is at
 most R − 1, and, for a difference of 0, its slot is below the load's.
@@ -396,10 +415,15 @@ keeps a barrier, the sequence number of the youngest dropped store. An
 entry read from the table that is older than the barrier gives no actual
 distance. The barrier for a request is its own youngest dropped store when
 that store is older than the load, and otherwise the register, which every
-dropped store updates. A barrier is never retired, so once it is about
-1,024 rows old it can block short distances until the next dropped store. Sequence rows wrap at 2^10, so an
-entry older than 1,024 rows can alias to a short distance. That only trains
-a false distance, which validation catches.
+dropped store updates. A store whose write the age sweep displaces (see
+below) updates the register in the same way.
+
+The register is retired when a request's row is R or more rows past it,
+because an entry older than it can then give no distance in any case. It is
+also retired once two laps of the age sweep have passed without a request,
+because the sweep has cleared every older entry by then. Requests are
+therefore less than 384 cycles apart while a barrier is held, so its age at
+any request is below R + 386 rows and the modulo-2^10 test is exact.
 
 In the second cycle the load trains the tables, if it carries lookup fields
 (provider P with confidence c and distance D):
@@ -425,6 +449,41 @@ reset, so the sweep covers cycles 0 to 126 after reset. During the sweep no
 lookup is made and every training request is dropped and counted. Decode is
 accepted as usual.
 
+Age sweep
+~~~~~~~~~
+
+Sequence rows wrap at 2^10, so an entry left in the distance table for
+1,024 rows or more would alias to a short distance. We keep every valid
+entry younger than that with an age sweep, which reads a word of both banks
+through their read ports and clears its old entries at the next edge.
+
+- When the reset sweep ends, its pointer goes on as the age pointer and
+  steps through the 128 words of the banks, starting at word 1. A word is
+  read at each edge at which no training load needs a read port. A word
+  that has waited three cycles is read anyway, and the load of that cycle
+  trains nothing and is counted in ``train_dropped``. A load forwarded from
+  its own store needs no read.
+- An entry is old when its sequence row lies two or more granules of
+  64 rows behind the latest request (row bits 9 to 6, modulo 16), or when
+  a whole lap of the sweep has passed without any request.
+- The clear takes the bank's write port. A training write to that bank at
+  the same edge is lost and counted, and a lost store moves the barrier.
+  A lane that training wrote at the edge of the read is not cleared.
+- A load is counted in ``train_dropped`` once, whether its read, its write
+  or both were lost.
+
+The bound follows from commit advancing at most one row a cycle. A lap
+takes at most 4 × 128 = 512 cycles. A check that keeps an entry finds it
+less than 128 rows behind the latest request. While checks go by granules,
+that request's row is at most 258 rows behind the commit row: a lap
+without requests ends at most 256 cycles after the last request, and a
+request reaches the predictor two cycles after C1. Every valid entry is
+therefore less than 128 + 258 + 512 = 898 rows old, and the row difference
+of an entry read by training is exact. A clear by age takes
+entries at least 65 rows old, which can give no distance. A clear after a
+lap without requests can take a younger entry when commit has advanced
+fewer than R rows in that time, which loses one training.
+
 Area budget
 -----------
 
@@ -449,9 +508,9 @@ described here.
      - 712
      - 712
    * - Predictor logic
-     - lookup hold and tag registers, training stage, barrier, sweep,
-       hashes and write selects
-     - 147
+     - lookup hold and tag registers, training stage, barrier, reset and
+       age sweeps, hashes and write selects
+     - 155
      - 100
    * - Sharing buffer
      - 32 entries and their counters and bypass bits, 12 snapshots of

@@ -342,10 +342,17 @@ built in this release names the test that the test plan holds for it.
        is counted.
      - ``byp_declined`` and ``decline_saturated`` counts of the harness runs
    * - BY-10
-     - Ten-bit sequence rows alias for entries older than 1,024 rows.
+     - Ten-bit sequence rows alias for entries older than 1,024 rows, so an
+       old distance-table entry trains a false short distance. The barrier
+       register aliases the same way and, once about 1,024 rows old, blocks
+       short distances until the next dropped store.
      - bypass count
-     - None. A false distance is caught by validation.
-     - none
+     - An age sweep reads the table through idle ports and clears entries
+       two 64-row granules behind the latest request, or all entries after
+       a lap without requests, which keeps every entry under 898 rows old.
+       A request R rows past the barrier retires it, as do two laps
+       without requests.
+     - predictor unit testbench (``wrap`` and ``barrier_age`` cases)
    * - DC-1
      - A declined share takes a spare register placed after the group's
        ordinary allocations. A walk or restore to a branch between the

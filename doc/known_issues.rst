@@ -59,7 +59,7 @@ Targets missed
   against at most 1.2. The architecture's area budget splits the 2,660 µm²
   that the target allows by part, and every part but the RAM macros is
   over its budget. Against the plain build the default build adds the
-  sharing buffer (2,921 against 1,100 µm²), the predictor's logic (147
+  sharing buffer (2,921 against 1,100 µm²), the predictor's logic (155
   against 100), the rename log (872 against 330), the pipeline's bypass,
   share, chain and decline logic (911 against 300), the commit map's
   training request (260 against 70), the map table's hints (252 against
@@ -110,13 +110,22 @@ Weaknesses
   as soon as an overwrite commits, so an entry seldom holds ``committed``
   at a restore in that run. ``mixed_sort`` still reaches the point and
   requires it.
-- Bypass weaknesses found by the review of its plan: a reload of a
+- Bypass weakness found by the review of its plan: a reload of a
   loop-invariant value chains every bypass onto one register, which
   saturates, and no hint pre-declines a bypass (design review BY-9).
-  Sequence rows wrap at 1,024 rows, so an old distance-table entry can
-  train a false distance (BY-10). The predictor's dropped-store barrier is
-  never retired, so once it is about 1,024 rows old it can block training
-  of short distances until the next dropped store.
+- The predictor's age sweep clears every distance-table entry once a lap of
+  the sweep (at least 128 cycles) passes without a training request. Where
+  commit advances fewer than R rows in that time, a load after the gap
+  loses a producer it could have trained on. The bound on entry age rests
+  on commit advancing at most one sequence row a cycle. The unit testbench
+  also sends some rows out of commit order, where the bound does not hold,
+  so those requests check the rules only and not the absence of aliases.
+- The age sweep takes a read port from a training load once a word has
+  waited three cycles, and its clears take a bank's write port. Both are
+  counted in ``train_dropped``.
+- The age sweep and the barrier's retirement change the architecture of
+  the predictor after its plan was reviewed, and they have not had an
+  independent review of their own.
 - The directed test ``bypass_replay_commit_in_flight`` fails its cover
   condition: a load group declined in the cycle in which the commit of its
   producer's row is accepted, or the one after. The test sends the store
