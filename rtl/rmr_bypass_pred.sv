@@ -212,8 +212,8 @@ module rmr_bypass_pred
 
   assign load_index = sdt_index(train_req_i.load_addr);
   assign store_index = sdt_index(train_req_i.store_addr);
-  // Commit gives the load, the store and the dropped stores of a request one
-  // row, in every request.
+  // Commit puts the load, the store and the dropped stores of a request in
+  // one row, and fills the load's row in every request.
   assign request_row = train_req_i.load_seq[SlotBits+:SeqRowBits];
 
   assign load_entry = sdt_entry_t'({2'b11, train_req_i.load_fp, train_req_i.load_seq});
@@ -245,12 +245,12 @@ module rmr_bypass_pred
   // lap of the sweep has passed without a request every entry counts as old.
   logic                                 age_read_q;
   logic [AgeWaitBits-1:0]               age_wait_q;
-  logic [    AgeBits-1:0]               now_granule_q;
+  logic [    AgeBits-1:0]               now_granule_q;  // data, not reset
   logic [    AgeBits-1:0]               last_granule;
   logic                                 lap_request_q;  // a request in this lap
   logic [            1:0]               quiet_laps_q;
   logic [   SdtBanks-1:0]               age_hit_q;  // training wrote the word at the read
-  logic [   SdtBanks-1:0][LaneBits-1:0] age_hit_lane_q;
+  logic [   SdtBanks-1:0][LaneBits-1:0] age_hit_lane_q;  // data, not reset
   logic [   SdtBanks-1:0]               age_hit;
   logic [   SdtBanks-1:0][LaneBits-1:0] age_hit_lane;
   logic [SdtWordBits-1:0]               age_word;
@@ -269,24 +269,18 @@ module rmr_bypass_pred
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      age_read_q     <= 1'b0;
-      age_wait_q     <= '0;
-      now_granule_q  <= '0;
-      lap_request_q  <= 1'b0;
-      quiet_laps_q   <= '0;
-      age_hit_q      <= '0;
-      age_hit_lane_q <= '0;
+      age_read_q    <= 1'b0;
+      age_wait_q    <= '0;
+      lap_request_q <= 1'b0;
+      quiet_laps_q  <= '0;
+      age_hit_q     <= '0;
     end else begin
-      age_read_q     <= age_read;
-      age_hit_q      <= age_hit;
-      age_hit_lane_q <= age_hit_lane;
+      age_read_q <= age_read;
+      age_hit_q  <= age_hit;
       if (age_read) begin
         age_wait_q <= '0;
       end else if (!sweep_q) begin
         age_wait_q <= age_wait_q + 1'b1;
-      end
-      if (train_go) begin
-        now_granule_q <= request_row[SeqRowBits-1-:AgeBits];
       end
       lap_request_q <= !lap_end && (lap_request_q || train_go);
       if (train_go) begin
@@ -294,6 +288,14 @@ module rmr_bypass_pred
       end else if (lap_end && !lap_request_q && quiet_laps_q != '1) begin
         quiet_laps_q <= quiet_laps_q + 1'b1;
       end
+    end
+  end
+
+  // Data: a valid entry exists only after a request has set the granule.
+  always_ff @(posedge clk_i) begin
+    age_hit_lane_q <= age_hit_lane;
+    if (train_go) begin
+      now_granule_q <= request_row[SeqRowBits-1-:AgeBits];
     end
   end
 
@@ -845,6 +847,14 @@ module rmr_bypass_pred
 
   a_clear_after_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear != '0 |-> !sweep_q && age_read_q);
+
+  a_request_in_one_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    train_go |-> (!train_req_i.store_valid
+        || train_req_i.store_seq[SlotBits+:SeqRowBits] == request_row)
+        && (!train_req_i.store_dropped
+        || train_req_i.dropped_seq[SlotBits+:SeqRowBits] == request_row))
+  else $error("training request spans more than one row");
 
   a_one_writer_a_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

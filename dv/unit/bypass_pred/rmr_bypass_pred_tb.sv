@@ -1484,10 +1484,10 @@ module rmr_bypass_pred_tb;
           end
           request.store_younger = request.store_slot > request.load_slot;
 
-          // A few requests outside commit order
+          // A few requests outside commit order, each still in one row
           if (chance(3)) begin
             request.load_row = draw(SeqRows);
-            request.store_row = draw(SeqRows);
+            request.store_row = request.load_row;
             request.store_younger = chance(50);
           end
 
