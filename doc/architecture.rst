@@ -510,7 +510,7 @@ described here.
    * - Predictor logic
      - lookup hold and tag registers, training stage, barrier, reset and
        age sweeps, hashes and write selects
-     - 155
+     - 154
      - 100
    * - Sharing buffer
      - 32 entries and their counters and bypass bits, 12 snapshots of

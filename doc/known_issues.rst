@@ -59,7 +59,7 @@ Targets missed
   against at most 1.2. The architecture's area budget splits the 2,660 µm²
   that the target allows by part, and every part but the RAM macros is
   over its budget. Against the plain build the default build adds the
-  sharing buffer (2,921 against 1,100 µm²), the predictor's logic (155
+  sharing buffer (2,921 against 1,100 µm²), the predictor's logic (154
   against 100), the rename log (872 against 330), the pipeline's bypass,
   share, chain and decline logic (911 against 300), the commit map's
   training request (260 against 70), the map table's hints (252 against
