@@ -128,14 +128,23 @@ Weaknesses
   valids and the pop counts go unknown. The tests drive known values, and
   the synthesized netlist started from unknown state keeps every control
   output known (``make gates``), so only the assertion sees it.
-- Bypass weaknesses found by the review of its plan: a reload of a
+- Bypass weakness found by the review of its plan: a reload of a
   loop-invariant value chains every bypass onto one register, which
   saturates, and the buffer declines each such bypass at the limit (design
   review BY-9).
-  Sequence rows wrap at 1,024 rows, so an old distance-table entry can
-  train a false distance (BY-10). The predictor's dropped-store barrier is
-  never retired, so once it is about 1,024 rows old it can block training
-  of short distances until the next dropped store.
+- The predictor's age sweep clears every distance-table entry once a lap of
+  the sweep (at least 128 cycles) passes without a training request. Where
+  commit advances fewer than R rows in that time, a load after the gap
+  loses a producer it could have trained on. The bound on entry age rests
+  on commit advancing at most one sequence row a cycle. The unit testbench
+  also sends some rows out of commit order, where the bound does not hold,
+  so those requests check the rules only and not the absence of aliases.
+- The age sweep takes a read port from a training load once a word has
+  waited three cycles, and its clears take a bank's write port. Both are
+  counted in ``train_dropped``.
+- The age sweep and the barrier's retirement change the architecture of
+  the predictor after its plan was reviewed, and they have not had an
+  independent review of their own.
 - Which loads are bypassed is taken from the block and checked against the
   rules, not predicted: the model does not hold the predictor's tables.
   The predictor is checked cycle by cycle against its own model only in
