@@ -45,10 +45,12 @@ Units
      - 42 rows of six entries, row lengths, row share flags, tail, commit
        position, commit sequence row, and with bypass a wide-memory bit per
        slot and the lookup fields per row
-     - row allocation, commit position, cuts, four read ports (commit,
-       walk, producer row, and the row lengths)
+     - row allocation, commit position, cuts, five read ports (memory
+       kinds of the commit row, C1, walk, producer row, and the row
+       lengths)
    * - ``rmr_commit_map``
-     - C1 and C2 registers, architectural map, training request register
+     - C1 and C2 registers, architectural map, the trained load's and
+       store's fields in C1, C2 and the request register
      - releases, committed heads, choice of the trained load and store
    * - ``rmr_recovery``
      - snapshot valid bits, positions and resolved bits, recovery point,
@@ -178,10 +180,12 @@ every kept slot of the cut row has been committed, the row is freed and the
 commit position moves on. Commit accepted in the same cycle is applied
 first. Restore, walk and exception all use the same cut.
 
-The commit read port serves C1, and a second read port serves the walk.
+The C1 read port serves commit, and a second read port serves the walk.
 The walk's row, and its length, are read a cycle ahead into registers, so
 the row select stays off the paths of the undo and the buffer's
-decrements.
+decrements. With bypass, a narrow port returns the memory kinds of the
+commit row in the cycle a commit is accepted, and the producer-row port
+serves R1.
 
 Commit
 ------
@@ -191,6 +195,13 @@ row. C2 holds the entries it read and, for each committed slot with a
 destination, writes the architectural map (the youngest slot wins), releases
 the old mapping unless it is p0, and advances the committed heads. The
 block never refuses a commit outside reset.
+
+With bypass, the load and the store that the commit trains are chosen in
+the cycle it is accepted, from the memory kinds of the commit row. C1 then
+holds only their slots, PC and addresses, the history and the sequence row.
+The classes and the row's lookup fields are added from the C1 read, because
+the row can be written again from the end of C1 on, and the request goes on
+through C2 to the predictor.
 
 Sharing buffer
 --------------
@@ -461,8 +472,9 @@ described here.
      - 1,100
    * - Rename log
      - a wide-memory bit per slot, lookup fields and share flag per row,
-       commit sequence row, the producer-row read port
-     - 872
+       commit sequence row, the producer-row read port, the commit row's
+       memory-kind read port
+     - 898
      - 330
    * - Rename pipeline
      - bypass in R1 and R2, share offers, move chains, entry needs and
@@ -471,9 +483,10 @@ described here.
      - 911
      - 300
    * - Commit map
-     - the C1 PC and address fields of six slots, two training request
-       registers, the choice of load and store
-     - 260
+     - the choice of load and store at acceptance, and their slots,
+       classes, PC, addresses and lookup fields, the history and the
+       sequence row held through C1, C2 and the request register
+     - 171
      - 70
    * - Map table
      - saturation and shared hints

@@ -60,9 +60,9 @@ Targets missed
   that the target allows by part, and every part but the RAM macros is
   over its budget. Against the plain build the default build adds the
   sharing buffer (2,921 against 1,100 µm²), the predictor's logic (147
-  against 100), the rename log (872 against 330), the pipeline's bypass,
+  against 100), the rename log (898 against 330), the pipeline's bypass,
   share, chain and decline logic (911 against 300), the commit map's
-  training request (260 against 70), the map table's hints (252 against
+  training request (171 against 70), the map table's hints (252 against
   30), recovery (59 against 18) and the free lists' late pop select and
   decode (194 against none). The buffer alone is almost three times its
   budget: its 13 match ports of 32 entries, the trim with the retired and
@@ -70,9 +70,17 @@ Targets missed
   into fewer match ports, which R1's count by root now allows, is not
   built. The log's remaining cost is mostly storage that the features
   read: 252 wide-memory bits, 42 rows of 14 lookup bits and 42 row share
-  flags, with their write enables and read selects. The commit map's is
-  mostly the six slots' PC and address fields held through C1 and the two
-  request registers, which keep training in the cycle after C2.
+  flags, with their write enables and read selects. A producer read that
+  shares the walk's read port saved 157 µm² in ``make synth``, but it put
+  the walk's row select, which arrives late in the cycle, on R1's bypass
+  path and took ``recovery_walk`` from -60.5 to -121.7 ps, so it is not
+  built. The commit map's cost is mostly the trained load's and store's
+  fields, which stay in three registers because the request reaches the
+  predictor in the cycle after C2. Sending it from C1 instead gave 107 µm²
+  in ``make synth``, but the earlier training changes the bypass counts:
+  ``bypass_recovery_store_reload`` made 2,452 bypasses against 2,533 in
+  ``make test``, and in harness runs of its options on 18 seeds the mean
+  fell by about 2%, so it is not built.
 - Timing of the default build. ``make synth`` gives -90.1 ps at the slow
   corner, from the R2 register through the group's bypass and share
   offers into the bypass register that R1 loads. By group: ``r1`` -63.0 ps
@@ -149,7 +157,7 @@ Weaknesses
   bypass unit. The bypass paths of the pipeline itself (value pointers,
   flight test and lookup) hold no row yet, because the draw of M53 and M54
   was kept to its share, decline, pop and hint lines.
-- ``.ci/run`` runs 32 of the 43 killed mutant rows. M39 to M50, drawn
+- ``.ci/run`` runs 32 of the 42 killed mutant rows. M39 to M50, drawn
   from the sharing buffer, commit's training request and recovery's share
   walk, are killed by their unit testbenches in ``make mutants`` but left
   out of CI: with them one run of ``.ci/run`` took 21 minutes, against the

@@ -15,12 +15,13 @@ module rmr_commit_map
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                             commit_valid_i,
-    output logic                             commit_ready_o,
-    input  commit_req_t                      commit_req_i,
-    input  logic        [       RowBits-1:0] commit_row_i,
-    input  logic        [     CountBits-1:0] commit_slot_i,
-    input  logic        [Cfg.SeqRowBits-1:0] commit_seq_row_i,
+    input  logic                              commit_valid_i,
+    output logic                              commit_ready_o,
+    input  commit_req_t                       commit_req_i,
+    input  logic         [       RowBits-1:0] commit_row_i,
+    input  logic         [     CountBits-1:0] commit_slot_i,
+    input  logic         [Cfg.SeqRowBits-1:0] commit_seq_row_i,
+    input  rmr_log_mem_e [             W-1:0] commit_mem_i,      // memory kinds of the commit row
 
     output logic       [RowBits-1:0] c1_row_o,
     input  log_entry_t [      W-1:0] c1_entry_i,
@@ -279,27 +280,11 @@ module rmr_commit_map
 
   // TRAINING
   // One load and one store of each commit train the predictor, a cycle after C2. They are
-  // chosen in C1 from the row as the log returns it, so only their PC and addresses go on to
-  // C2. PC, address and history come with the request, because the log keeps none of them.
+  // chosen in the cycle the commit is accepted, from the memory kinds of the commit row, so
+  // only their own PC and addresses are held. PC, address and history come with the request,
+  // because the log keeps none of them.
   if (Cfg.MemByp) begin : g_train
     localparam int unsigned SlotBits = rmr_slot_bits(Cfg);
-    localparam int unsigned SeqRowBits = Cfg.SeqRowBits;
-
-    logic [W-1:0][Cfg.PcBits-1:0] c1_pc_q;  // data, not reset
-    logic [W-1:0][Cfg.AddrBits-1:0] c1_addr_q;
-    logic [Cfg.HistBits-1:0] c1_history_q;
-    logic [SeqRowBits-1:0] c1_seq_row_q;
-
-    always_ff @(posedge clk_i) begin
-      if (accept) begin
-        for (int i = 0; i < W; i++) begin
-          c1_pc_q[i]   <= commit_req_i.slot[i].pc;
-          c1_addr_q[i] <= commit_req_i.slot[i].addr;
-        end
-        c1_history_q <= commit_req_i.history;
-        c1_seq_row_q <= commit_seq_row_i;
-      end
-    end
 
     // The request lists its µops in commit order, so field i belongs to slot first + i. The
     // one-hot picks of the load and the store are turned to field order, not the fields.
@@ -318,113 +303,130 @@ module rmr_commit_map
     endfunction
 
     // Load and store choice
-    logic       [           W-1:0] c1_load;
-    logic       [           W-1:0] c1_store;
-    logic       [           W-1:0] c1_row_load;  // eligible loads of the whole row
-    logic       [           W-1:0] c1_load_pick;
-    logic       [           W-1:0] c1_store_pick;
-    logic       [           W-1:0] c1_load_field;
-    logic       [           W-1:0] c1_store_field;
-    logic       [  Cfg.PcBits-1:0] c1_load_pc;
-    logic       [Cfg.AddrBits-1:0] c1_load_addr;
-    logic       [Cfg.AddrBits-1:0] c1_store_addr;
-    logic       [           W-1:0] c1_row_first;
-    logic       [    SlotBits-1:0] c1_load_slot;
-    logic       [    SlotBits-1:0] c1_store_slot;
-    logic       [    SlotBits-1:0] c1_dropped_slot;  // youngest store but the trained one
-    logic                          c1_store_dropped;
-    logic       [   CountBits-1:0] c1_load_count;
-    logic       [   CountBits-1:0] c1_store_count;
-    logic                          c1_looked_up;
-    logic       [   CountBits-1:0] c1_dropped;
-    train_req_t                    c1_req;
+    logic [           W-1:0] row_load;  // eligible loads of the whole row
+    logic [           W-1:0] load;
+    logic [           W-1:0] store;
+    logic [           W-1:0] load_pick;
+    logic [           W-1:0] store_pick;
+    logic [           W-1:0] row_first;
+    logic [           W-1:0] load_field;
+    logic [           W-1:0] store_field;
+    logic [    SlotBits-1:0] load_slot;
+    logic [    SlotBits-1:0] store_slot;
+    logic [    SlotBits-1:0] dropped_slot;  // youngest store but the trained one
+    logic                    store_dropped;
+    logic                    store_wide;
+    logic [   CountBits-1:0] load_count;
+    logic [   CountBits-1:0] store_count;
+    logic [   CountBits-1:0] dropped;
+    logic [  Cfg.PcBits-1:0] load_pc;
+    logic [Cfg.AddrBits-1:0] load_addr;
+    logic [Cfg.AddrBits-1:0] store_addr;
+    logic [     CountBits:0] commit_end;
+
+    assign commit_end = {1'b0, commit_slot_i} + {1'b0, commit_req_i.count};
 
     always_comb begin
       for (int slot = 0; slot < W; slot++) begin
-        c1_row_load[slot] = c1_entry_i[slot].mem == RmrLogMemLoad;
-        c1_load[slot] = c1_commit[slot] && c1_row_load[slot];
-        c1_store[slot] = c1_commit[slot] && (c1_entry_i[slot].mem == RmrLogMemStore
-            || c1_entry_i[slot].mem == RmrLogMemStoreOther);
+        logic in_commit;
+        in_commit = accept && ((CountBits + 1)'(slot) >= {1'b0, commit_slot_i})
+            && ((CountBits + 1)'(slot) < commit_end);
+        row_load[slot] = commit_mem_i[slot] == RmrLogMemLoad;
+        load[slot] = in_commit && row_load[slot];
+        store[slot] = in_commit && (commit_mem_i[slot] == RmrLogMemStore
+            || commit_mem_i[slot] == RmrLogMemStoreOther);
       end
 
-      c1_load_pick = '0;
-      c1_row_first = '0;
-      c1_load_slot = '0;
+      load_pick = '0;
+      row_first = '0;
+      load_slot = '0;
       for (int slot = W - 1; slot >= 0; slot--) begin
-        if (c1_load[slot]) begin
-          c1_load_pick = W'(1) << slot;
-          c1_load_slot = SlotBits'(slot);
+        if (load[slot]) begin
+          load_pick = W'(1) << slot;
+          load_slot = SlotBits'(slot);
         end
-        if (c1_row_load[slot]) c1_row_first = W'(1) << slot;
+        if (row_load[slot]) row_first = W'(1) << slot;
       end
 
-      c1_store_slot    = '0;
-      c1_store_pick    = '0;
-      c1_dropped_slot  = '0;
-      c1_store_dropped = 1'b0;
-      c1_load_count    = '0;
-      c1_store_count   = '0;
+      store_slot    = '0;
+      store_pick    = '0;
+      dropped_slot  = '0;
+      store_dropped = 1'b0;
+      store_wide    = 1'b0;
+      load_count    = '0;
+      store_count   = '0;
       for (int slot = 0; slot < W; slot++) begin
-        if (c1_store[slot]) begin
-          c1_store_dropped = c1_store_count != '0;
-          c1_dropped_slot  = c1_store_slot;
-          c1_store_slot    = SlotBits'(slot);
-          c1_store_pick    = W'(1) << slot;
+        if (store[slot]) begin
+          store_dropped = store_count != '0;
+          dropped_slot  = store_slot;
+          store_slot    = SlotBits'(slot);
+          store_pick    = W'(1) << slot;
+          store_wide    = commit_mem_i[slot] == RmrLogMemStore;
         end
-        c1_load_count  = c1_load_count + CountBits'(c1_load[slot]);
-        c1_store_count = c1_store_count + CountBits'(c1_store[slot]);
+        load_count  = load_count + CountBits'(load[slot]);
+        store_count = store_count + CountBits'(store[slot]);
       end
 
-      // The row's lookup fields belong to its oldest eligible load, which a split commit of
-      // the row may have trained already.
-      c1_looked_up = (c1_load_pick == c1_row_first) && (c1_load != '0);
+      dropped = load_count + store_count - CountBits'(load != '0) - CountBits'(store != '0);
 
-      c1_dropped = c1_load_count + c1_store_count - CountBits'(c1_load != '0)
-          - CountBits'(c1_store != '0);
-
-      c1_load_field = field_pick(c1_load_pick, c1_first_q);
-      c1_store_field = field_pick(c1_store_pick, c1_first_q);
-      c1_load_pc = '0;
-      c1_load_addr = '0;
-      c1_store_addr = '0;
+      load_field = field_pick(load_pick, commit_slot_i);
+      store_field = field_pick(store_pick, commit_slot_i);
+      load_pc = '0;
+      load_addr = '0;
+      store_addr = '0;
       for (int i = 0; i < W; i++) begin
-        c1_load_pc |= c1_pc_q[i] & {Cfg.PcBits{c1_load_field[i]}};
-        c1_load_addr |= c1_addr_q[i] & {Cfg.AddrBits{c1_load_field[i]}};
-        c1_store_addr |= c1_addr_q[i] & {Cfg.AddrBits{c1_store_field[i]}};
+        load_pc |= commit_req_i.slot[i].pc & {Cfg.PcBits{load_field[i]}};
+        load_addr |= commit_req_i.slot[i].addr & {Cfg.AddrBits{load_field[i]}};
+        store_addr |= commit_req_i.slot[i].addr & {Cfg.AddrBits{store_field[i]}};
       end
-
-      c1_req = '0;
-      c1_req.load_valid = c1_load != '0;
-      c1_req.load_fp = c1_entry_i[c1_load_slot].rd_fp;
-      c1_req.load_seq = {c1_seq_row_q, c1_load_slot};
-      c1_req.load_pc = c1_load_pc;
-      c1_req.load_addr = c1_load_addr;
-      c1_req.history = c1_history_q;
-      c1_req.info = c1_looked_up ? c1_pred_i : '0;
-      c1_req.store_valid = c1_store != '0;
-      c1_req.store_wide = c1_entry_i[c1_store_slot].mem == RmrLogMemStore;
-      c1_req.store_fp = c1_entry_i[c1_store_slot].rd_fp;
-      c1_req.store_seq = {c1_seq_row_q, c1_store_slot};
-      c1_req.store_addr = c1_store_addr;
-      c1_req.store_younger = c1_store_slot > c1_load_slot;
-      c1_req.store_dropped = c1_store_dropped;
-      c1_req.dropped_seq = {c1_seq_row_q, c1_dropped_slot};
     end
 
-    // C2 and request registers
-    // Only the valid bits and drop counts are reset. The rest is data, written only with a
-    // request.
-    logic                       c2_load_valid_q;
-    logic                       c2_store_valid_q;
-    logic       [CountBits-1:0] c2_dropped_q;
-    train_req_t                 c2_req_q;  // data, not reset
-    logic                       load_valid_q;
-    logic                       store_valid_q;
-    logic       [CountBits-1:0] dropped_q;
-    train_req_t                 req_q;  // data, not reset
+    // Request stages
+    // The request is held through C1, C2 and the cycle after C2, in which it goes out. Only the
+    // valid bits and the drop counts are reset. The data registers take a value in every cycle,
+    // because the valid bits tell whether it is a request.
+    typedef struct packed {
+      logic [SlotBits-1:0]       load_slot;
+      logic [Cfg.PcBits-1:0]     load_pc;
+      logic [Cfg.AddrBits-1:0]   load_addr;
+      logic [Cfg.HistBits-1:0]   history;
+      logic [SlotBits-1:0]       store_slot;
+      logic                      store_wide;
+      logic [Cfg.AddrBits-1:0]   store_addr;
+      logic                      store_younger;
+      logic                      store_dropped;
+      logic [SlotBits-1:0]       dropped_slot;
+      logic [Cfg.SeqRowBits-1:0] seq_row;
+    } choice_t;
+
+    // C1 adds what the log's read of the row gives.
+    typedef struct packed {
+      choice_t    choice;
+      logic       load_fp;
+      logic       store_fp;
+      pred_info_t info;
+    } held_t;
+
+    logic                    c1_load_valid_q;
+    logic                    c1_store_valid_q;
+    logic    [CountBits-1:0] c1_dropped_q;
+    logic                    c2_load_valid_q;
+    logic                    c2_store_valid_q;
+    logic    [CountBits-1:0] c2_dropped_q;
+    logic                    load_valid_q;
+    logic                    store_valid_q;
+    logic    [CountBits-1:0] dropped_q;
+    choice_t                 c1_choice_q;  // data, not reset
+    logic                    c1_looked_up_q;  // the load is its row's oldest eligible load
+    held_t                   c1_held;
+    held_t                   c2_held_q;
+    held_t                   held_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        c1_load_valid_q  <= 1'b0;
+        c1_store_valid_q <= 1'b0;
+        c1_dropped_q     <= '0;
         c2_load_valid_q  <= 1'b0;
         c2_store_valid_q <= 1'b0;
         c2_dropped_q     <= '0;
@@ -432,9 +434,12 @@ module rmr_commit_map
         store_valid_q    <= 1'b0;
         dropped_q        <= '0;
       end else begin
-        c2_load_valid_q  <= c1_req.load_valid;
-        c2_store_valid_q <= c1_req.store_valid;
-        c2_dropped_q     <= c1_dropped;
+        c1_load_valid_q  <= load != '0;
+        c1_store_valid_q <= store != '0;
+        c1_dropped_q     <= dropped;
+        c2_load_valid_q  <= c1_load_valid_q;
+        c2_store_valid_q <= c1_store_valid_q;
+        c2_dropped_q     <= c1_dropped_q;
         load_valid_q     <= c2_load_valid_q;
         store_valid_q    <= c2_store_valid_q;
         dropped_q        <= c2_dropped_q;
@@ -442,18 +447,54 @@ module rmr_commit_map
     end
 
     always_ff @(posedge clk_i) begin
-      if (c1_req.load_valid || c1_req.store_valid) begin
-        c2_req_q <= c1_req;
-      end
-      if (c2_load_valid_q || c2_store_valid_q) begin
-        req_q <= c2_req_q;
+      c1_choice_q <= '{
+          load_slot: load_slot,
+          load_pc: load_pc,
+          load_addr: load_addr,
+          history: commit_req_i.history,
+          store_slot: store_slot,
+          store_wide: store_wide,
+          store_addr: store_addr,
+          store_younger: store_slot > load_slot,
+          store_dropped: store_dropped,
+          dropped_slot: dropped_slot,
+          seq_row: commit_seq_row_i
+      };
+      c1_looked_up_q <= load_pick == row_first;
+      c2_held_q <= c1_held;
+      held_q <= c2_held_q;
+    end
+
+    // The classes and the lookup fields are taken from the C1 read, because the row can be
+    // written again from the end of C1 on.
+    always_comb begin
+      c1_held.choice   = c1_choice_q;
+      c1_held.load_fp  = 1'b0;
+      c1_held.store_fp = 1'b0;
+      c1_held.info     = c1_looked_up_q ? c1_pred_i : '0;
+      for (int slot = 0; slot < W; slot++) begin
+        if (c1_choice_q.load_slot == SlotBits'(slot)) c1_held.load_fp = c1_entry_i[slot].rd_fp;
+        if (c1_choice_q.store_slot == SlotBits'(slot)) c1_held.store_fp = c1_entry_i[slot].rd_fp;
       end
     end
 
     always_comb begin
-      train_req_o             = req_q;
-      train_req_o.load_valid  = load_valid_q;
-      train_req_o.store_valid = store_valid_q;
+      train_req_o               = '0;
+      train_req_o.load_valid    = load_valid_q;
+      train_req_o.load_fp       = held_q.load_fp;
+      train_req_o.load_seq      = {held_q.choice.seq_row, held_q.choice.load_slot};
+      train_req_o.load_pc       = held_q.choice.load_pc;
+      train_req_o.load_addr     = held_q.choice.load_addr;
+      train_req_o.history       = held_q.choice.history;
+      train_req_o.info          = held_q.info;
+      train_req_o.store_valid   = store_valid_q;
+      train_req_o.store_wide    = held_q.choice.store_wide;
+      train_req_o.store_fp      = held_q.store_fp;
+      train_req_o.store_seq     = {held_q.choice.seq_row, held_q.choice.store_slot};
+      train_req_o.store_addr    = held_q.choice.store_addr;
+      train_req_o.store_younger = held_q.choice.store_younger;
+      train_req_o.store_dropped = held_q.choice.store_dropped;
+      train_req_o.dropped_seq   = {held_q.choice.seq_row, held_q.choice.dropped_slot};
     end
 
     assign train_valid_o   = load_valid_q || store_valid_q;
@@ -464,7 +505,7 @@ module rmr_commit_map
     assign train_valid_o   = 1'b0;
     assign train_req_o     = '0;
     assign train_dropped_o = '0;
-    assign unused_train    = ^{commit_req_i, commit_seq_row_i, c1_pred_i};
+    assign unused_train    = ^{commit_req_i, commit_seq_row_i, commit_mem_i, c1_pred_i};
   end
 
   // ASSERTIONS
@@ -533,6 +574,15 @@ module rmr_commit_map
 
     a_train_total :
     assert property (@(posedge clk_i) disable iff (!rst_ni) train_total <= (CountBits + 1)'(W));
+
+    // The row read in C1 must still hold the kinds that the choice saw a cycle earlier.
+    a_train_kinds_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!g_train.c1_load_valid_q
+       || c1_entry_i[g_train.c1_choice_q.load_slot].mem == RmrLogMemLoad)
+      && (!g_train.c1_store_valid_q
+       || c1_entry_i[g_train.c1_choice_q.store_slot].mem
+          == (g_train.c1_choice_q.store_wide ? RmrLogMemStore : RmrLogMemStoreOther)));
   end else begin : g_no_mem_check
     for (genvar slot = 0; slot < W; slot++) begin : g_slot
       a_no_mem :

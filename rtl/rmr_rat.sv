@@ -527,6 +527,8 @@ module rmr_rat
   );
 
   // ROWS
+  rmr_log_mem_e [W-1:0] commit_mem;  // memory kinds of the commit row
+
   rmr_rename_log #(
       .Cfg        (Cfg),
       .log_entry_t(log_entry_t),
@@ -548,6 +550,7 @@ module rmr_rat
       .commit_slot_o     (commit_slot),
       .commit_slot_next_o(commit_slot_next),
       .commit_seq_row_o  (commit_seq_row),
+      .commit_mem_o      (commit_mem),
       .c1_row_i          (c1_row),
       .c1_entry_o        (c1_entry),
       .c1_pred_o         (c1_pred),
@@ -580,6 +583,7 @@ module rmr_rat
       .commit_row_i          (commit_row),
       .commit_slot_i         (commit_slot),
       .commit_seq_row_i      (commit_seq_row),
+      .commit_mem_i          (commit_mem),
       .c1_row_o              (c1_row),
       .c1_entry_i            (c1_entry),
       .c1_pred_i             (c1_pred),

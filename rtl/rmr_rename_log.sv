@@ -22,12 +22,13 @@ module rmr_rename_log
     output logic       [RowCountBits-1:0] rows_used_o,
     output logic       [RowCountBits-1:0] rows_used_next_o,
 
-    input  logic                      commit_i,
-    input  logic [     CountBits-1:0] commit_count_i,
-    output logic [       RowBits-1:0] commit_row_o,
-    output logic [     CountBits-1:0] commit_slot_o,
-    output logic [     CountBits-1:0] commit_slot_next_o,
-    output logic [Cfg.SeqRowBits-1:0] commit_seq_row_o,
+    input  logic                              commit_i,
+    input  logic         [     CountBits-1:0] commit_count_i,
+    output logic         [       RowBits-1:0] commit_row_o,
+    output logic         [     CountBits-1:0] commit_slot_o,
+    output logic         [     CountBits-1:0] commit_slot_next_o,
+    output logic         [Cfg.SeqRowBits-1:0] commit_seq_row_o,
+    output rmr_log_mem_e [             W-1:0] commit_mem_o,
 
     input  logic       [RowBits-1:0] c1_row_i,
     output log_entry_t [      W-1:0] c1_entry_o,
@@ -84,6 +85,13 @@ module rmr_rename_log
     return Sharing && rd_valid && !alloc && (rd_fp || new_preg != '0);
   endfunction
 
+  function automatic rmr_log_mem_e mem_kind(logic rd_valid, logic marked, logic wide_mem);
+    if (!Cfg.MemByp) return RmrLogMemNone;
+    if (wide_mem) return rd_valid ? RmrLogMemLoad : RmrLogMemStore;
+    if (!rd_valid && marked) return RmrLogMemStoreOther;
+    return RmrLogMemNone;
+  endfunction
+
   function automatic log_entry_t unpack_entry(slot_entry_t stored);
     log_entry_t entry;
     entry          = '0;
@@ -94,13 +102,7 @@ module rmr_rename_log
     entry.share    = made_share(stored.rd_valid, stored.rd_fp, stored.alloc, stored.new_preg);
     entry.new_preg = stored.new_preg;
     entry.old_preg = stored.old_preg;
-    if (Cfg.MemByp) begin
-      if (stored.wide_mem) begin
-        entry.mem = stored.rd_valid ? RmrLogMemLoad : RmrLogMemStore;
-      end else if (!stored.rd_valid && stored.rd[0]) begin
-        entry.mem = RmrLogMemStoreOther;
-      end
-    end
+    entry.mem      = mem_kind(stored.rd_valid, stored.rd[0], stored.wide_mem);
     return entry;
   endfunction
 
@@ -327,22 +329,37 @@ module rmr_rename_log
   // READS
   // The reads are AND-OR selects, so an index past the last row reads zero instead of an
   // undefined value when the row count is no power of two.
+  logic        [W-1:0] commit_rd_valid;
+  logic        [W-1:0] commit_marked;
+  logic        [W-1:0] commit_wide;
   slot_entry_t [W-1:0] c1_stored;
   row_pred_t           c1_pred_stored;
   slot_entry_t [W-1:0] prod_stored;
   slot_entry_t [W-1:0] walk_stored;
 
+  // Commit row and C1
+  // Commit takes only the memory kinds of its row in the cycle it is accepted, to choose the
+  // load and the store it trains.
   always_comb begin
-    commit_len     = '0;
-    c1_stored      = '0;
-    c1_pred_stored = '0;
+    commit_len      = '0;
+    commit_rd_valid = '0;
+    commit_marked   = '0;
+    commit_wide     = '0;
+    c1_stored       = '0;
+    c1_pred_stored  = '0;
     for (int row = 0; row < Rows; row++) begin
       commit_len |= len_q[row] & {CountBits{commit_row_q == RowBits'(row)}};
+      for (int i = 0; i < W; i++) begin
+        commit_rd_valid[i] |= entry_q[row][i].rd_valid & (commit_row_q == RowBits'(row));
+        commit_marked[i] |= entry_q[row][i].rd[0] & (commit_row_q == RowBits'(row));
+        commit_wide[i] |= entry_q[row][i].wide_mem & (commit_row_q == RowBits'(row));
+      end
       c1_stored |= entry_q[row] & {$bits(entry_q[row]) {c1_row_i == RowBits'(row)}};
       c1_pred_stored |= pred_q[row] & {$bits(pred_q[row]) {c1_row_i == RowBits'(row)}};
     end
     for (int i = 0; i < W; i++) begin
-      c1_entry_o[i] = unpack_entry(c1_stored[i]);
+      commit_mem_o[i] = mem_kind(commit_rd_valid[i], commit_marked[i], commit_wide[i]);
+      c1_entry_o[i]   = unpack_entry(c1_stored[i]);
     end
     c1_pred_o = Cfg.MemByp ? unpack_pred(c1_pred_stored) : '0;
   end

@@ -31,6 +31,8 @@ module rmr_commit_train_env
   localparam bit Sharing = rmr_sharing(Cfg);
 
   // PORT TYPES
+  typedef rmr_log_mem_e log_mem_t;
+
   typedef struct packed {
     logic [PcBits-1:0]   pc;
     logic [AddrBits-1:0] addr;
@@ -92,6 +94,7 @@ module rmr_commit_train_env
   logic        [   RowBits-1:0]               commit_row;
   logic        [ CountBits-1:0]               commit_slot;
   logic        [SeqRowBits-1:0]               commit_seq_row;
+  log_mem_t    [         W-1:0]               commit_mem;
   logic        [   RowBits-1:0]               c1_row;
   log_entry_t  [         W-1:0]               c1_entry;
   pred_info_t                                 c1_pred;
@@ -131,6 +134,7 @@ module rmr_commit_train_env
       .commit_row_i          (commit_row),
       .commit_slot_i         (commit_slot),
       .commit_seq_row_i      (commit_seq_row),
+      .commit_mem_i          (commit_mem),
       .c1_row_o              (c1_row),
       .c1_entry_i            (c1_entry),
       .c1_pred_i             (c1_pred),
@@ -207,6 +211,13 @@ module rmr_commit_train_env
   int                 pos_row;
   int                 pos_slot;
   int                 pos_seq;
+
+  // The log returns the memory kinds of the commit row in the cycle of acceptance.
+  always_comb begin
+    for (int s = 0; s < W; s++) begin
+      commit_mem[s] = (int'(commit_row) < R) ? log_mem[commit_row][s].mem : RmrLogMemNone;
+    end
+  end
 
   assign c1_entry = (int'(c1_row) < R) ? log_mem[c1_row] : '0;
   assign c1_pred  = (int'(c1_row) < R) ? pred_mem[c1_row] : '0;
