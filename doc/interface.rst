@@ -846,8 +846,11 @@ buffer given under Move elimination: it adds one live mapping of P, counts
 against the limit on ``referenced`` and on free entries, and is declined
 like an eliminated move. It is the first share of its root (see Declines),
 and the moves that read the load follow it. A declined bypass renames the
-load as an ordinary µop, and the moves that read it rank after it in its
-root, so they are declined with it.
+load as an ordinary µop. When the buffer declines it, the moves that read
+the load rank after it in its root, so they are declined with it. When its
+root is numbered above K, the bypass is counted in ``decline_ports``, and
+the moves that read the load are renamed as ordinary µops without a share,
+as below.
 
 The producer is tested in the cycle in which the group completes renaming,
 whether its value register is p0 or not. A bypass whose producer is not in

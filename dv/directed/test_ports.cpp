@@ -344,12 +344,13 @@ void ports_bypass_among_roots(Bench& b) {
              << events_at(b, done, &Events::decline_ports);
         b.check(ok, text.str());
       } else {
-        // Roots: x1 to x4, then the load with the move of x8, which is fifth
+        // Roots: x1 to x4, then the load, which is fifth. The load is declined for the ports, and the
+        // move of x8 reads an unbypassed load, so it is an ordinary µop without a share.
         const bool ok = slot[0].move_elim && slot[1].move_elim && slot[2].move_elim && slot[3].move_elim &&
                         !slot[4].byp_load && !slot[5].move_elim && slot[5].rs1.preg == slot[4].rd.preg &&
-                        flag_at(b, done, &Events::byp_declined) && events_at(b, done, &Events::decline_ports) == 2;
-        text << "expected the moves of x1 to x4 eliminated, and the load and the move reading it declined for the "
-             << "ports; seen move_elim " << slot[0].move_elim << slot[1].move_elim << slot[2].move_elim
+                        flag_at(b, done, &Events::byp_declined) && events_at(b, done, &Events::decline_ports) == 1;
+        text << "expected the moves of x1 to x4 eliminated, the load declined for the ports and the move reading "
+             << "it renamed without a share; seen move_elim " << slot[0].move_elim << slot[1].move_elim << slot[2].move_elim
              << slot[3].move_elim << ", byp_load " << slot[4].byp_load << ", move_elim " << slot[5].move_elim
              << ", decline_ports " << events_at(b, done, &Events::decline_ports);
         b.check(ok, text.str());
