@@ -664,7 +664,7 @@ lower bounds.
        age sweeps, hashes and write selects
      - 147
      - 147
-     - 154
+     - 156
      - 100
    * - Sharing buffer
      - 32 entries and their counters and bypass bits, 12 snapshots of
@@ -672,7 +672,7 @@ lower bounds.
        retire port, trim and zombie release
      - 2,921
      - 2,520
-     - 2,621
+     - 2,587
      - 1,100
    * - Rename log
      - a wide-memory bit per slot, lookup fields and share flag per row,
@@ -680,7 +680,7 @@ lower bounds.
        memory-kind read port
      - 872
      - 860
-     - 898
+     - 917
      - 330
    * - Rename pipeline
      - bypass in R1 and R2, move chains, root ports in R1 and R2, the late
@@ -688,7 +688,7 @@ lower bounds.
        skid buffer
      - 911
      - 770 or more
-     - 1,010
+     - 998
      - 300
    * - Commit map
      - the choice of load and store at acceptance, and their slots,
@@ -702,13 +702,13 @@ lower bounds.
      - nothing beyond the plain build
      - 252
      - 31
-     - 70
+     - 87
      - 30
    * - Recovery
      - the exception share walk and the walk's grouping by register
      - 59
      - 59 or more
-     - 108
+     - 111
      - 18
 
 With 194 µm² in units without a budget (mostly the free lists' late pop
@@ -726,12 +726,13 @@ committed counters and the trim that only commits drive, about 895 µm²
 Four root ports take 288 µm² more than two, and the walk's use of them
 111 µm².
 
-As built, the features add 6,016 µm² (with 218 µm² in units without a
-budget), and the default build is 19,325 µm², 1.452 times the plain build's
-13,308 µm² (``make synth``). The RTL saves 311 µm² against the Before
+As built, the features add 5,951 µm² (with 212 µm² in units without a
+budget), and the default build is 19,260 µm², 1.447 times the plain build's
+13,308 µm² (``make synth``). The RTL saves 376 µm² against the Before
 figures where the estimate promised about 780: the ports that join on one
 register, the snapshot and bypass rank masks, the port register selects and
-the walk's grouping cost more than the estimate allowed, and synthesis
+the walk's grouping cost more than the estimate allowed, the predictor's age
+sweep and the log's memory-kind read port add to their parts, and synthesis
 upsizes the map table and the pipeline on the failing R2 paths. The miss is
 listed in the known issues against the requirement's figure.
 

@@ -54,9 +54,15 @@ Targets missed
   program keeps many registers shared at once (a nine-way fan-out and
   long-lived sources). The reference model, renaming the same groups with
   no limit but the buffer's 32 entries and 3-bit counters, eliminates
-  11,086 (90.13%). ``replay_move_calls`` eliminated all 11,773 moves of
-  ``move_calls.c`` with the reference model before its checks of roots and
-  ports, and with them it stops at the case under Failing tests.
+  11,086 (90.13%).
+- ``replay_move_calls`` eliminates 99.96% of the eligible moves of
+  ``move_calls.c`` in the default build (5 of 11,773 not eliminated), where
+  the release before the root ports eliminated all of them (``make test``;
+  the 90% target is met). The five moves read a predicted load that is not
+  bypassed, and the interface specification (Memory bypass, Sharing)
+  renames such moves as ordinary µops. Letting them share the load's own
+  new register would keep values right, but the specification was chosen
+  as it stands. The move-elimination build eliminates all 11,724.
 - ``replay_move_loop`` eliminates 670 moves of the move loop against the
   1,200 that the test asks, and every miss meets the counter limit. The
   loop's move source is never rewritten, and with 3-bit counters and commit
@@ -64,18 +70,21 @@ Targets missed
   trim. A decline costs no cycle, so the rename rate is not affected:
   ``throughput_move_loop`` renames 6.000 µops a cycle with 1,474 moves
   eliminated, in both builds with move elimination.
-- Area ratio. The default build (move elimination and bypass) is 1.452
-  times the plain build in ``make synth`` (19,325 against 13,308 µm²),
-  against at most 1.2. The architecture's area budget splits the 2,660 µm²
+- Area ratio. The default build (move elimination and bypass) is 1.447
+  times the plain build in ``make synth`` (19,260 against 13,308 µm²),
+  against at most 1.2. This is the best figure after two rounds of area
+  work, the second of which replaced the rename-side slot ports of the
+  sharing buffer by root ports and removed the pre-decline and the hints.
+  The architecture's area budget splits the 2,660 µm²
   that the target allows by part, and every part but the RAM macros is
   over its budget. Against the plain build the default build adds the
-  sharing buffer (2,621 against 1,100 µm²), the predictor's logic (152
-  against 100), the rename log (868 against 330), the pipeline's bypass,
-  share port, chain and decline logic (1,010 against 300), the commit map's
-  training request (258 against 70), the map table (70 against 30, with no
+  sharing buffer (2,587 against 1,100 µm²), the predictor's logic (156
+  against 100), the rename log (917 against 330), the pipeline's bypass,
+  share port, chain and decline logic (998 against 300), the commit map's
+  training request (171 against 70), the map table (87 against 30, with no
   hints left, from cells upsized on the failing R2 paths), recovery with
-  the walk's grouping by register (108 against 18) and the free lists'
-  late pop select and decode (218 against none). Root ports took the
+  the walk's grouping by register (111 against 18) and the free lists'
+  late pop select and decode (212 against none). Root ports took the
   buffer from 2,921 µm², and removing the hints and the pre-decline took
   the map table from 252 µm², but the pipeline grew from 911 µm². Of the
   buffer synthesized alone, the snapshots take about 895 µm² and the six
@@ -86,39 +95,30 @@ Targets missed
   flags, with their write enables and read selects. The commit map's is
   mostly the six slots' PC and address fields held through C1 and the two
   request registers, which keep training in the cycle after C2.
-- Timing of the default build. ``make synth`` gives -119.6 ps at the slow
-  corner, from the R2 register through the share ports, the buffer's match
-  and accepted ranks, the declines and R2's late selects of a store's data
-  register into the bypass register that R1 loads for the next group. By
-  group: ``r2`` and ``r2_map`` -81.5 ps (the same path into a map
-  snapshot), ``r2_free_lists`` -33.5 ps, ``r1`` -10.6 ps and ``r2_log``
-  -8.9 ps. The others meet (``recovery_walk`` +35.5, ``r2_assign`` +57.6,
-  ``r1_map_read`` +40.0, ``r1_forward`` +119.0, ``r2_dispatch`` +143.6,
-  ``c2`` +170.0). Root ports took ``r1`` from -63.0 ps and
-  ``recovery_walk`` from -60.5 ps, but R2 was -2.2 ps before. Four
-  syntheses of RTL that differed in small ways gave a worst slack between
+- Timing of the default build. ``make synth`` gives -105.0 ps at the slow
+  corner, from the R2 register of the moves through the share ports, the
+  buffer's match and accepted ranks, the declines and R2's late selects
+  into a free list's snapshot head. By group: ``r2`` and ``r2_free_lists``
+  -105.0 ps, ``r2_assign`` -68.0 ps, ``r1`` -41.5 ps and ``r2_map``
+  -36.5 ps. The others meet (``r2_log`` +24.3, ``r1_map_read`` +78.9,
+  ``recovery_walk`` +114.8, ``r1_forward`` +138.7, ``c2`` +189.7,
+  ``r2_dispatch`` +190.9). Root ports took ``recovery_walk`` from
+  -60.5 ps, but R2 was -2.2 ps before. This is the worst slack of the
+  landed RTL after the timing rounds of the earlier release and this one.
+  Syntheses of RTL that differed in small ways gave a worst slack between
   -44.8 and -171.2 ps, so the figures are those of the landed RTL only. The
-  plain build meets 400 MHz with +331.1 ps.
+  synthesis estimate with wires, clock tree and port buffers gives +54.8 ps.
+  The plain build meets 400 MHz with +331.1 ps.
+- ``bypass_recovery_store_reload`` dispatches 2,442 bypassed loads and
+  recovers 35 mismatch flushes, against 2,533 and 37 on the release before
+  the root ports (``make test``). The run injects random mispredicts and
+  group cuts, and runs of nearly equal RTL gave 2,452 to 2,596, so the
+  drop was not traced to one change. ``bypass_store_reload`` went from
+  1,613 to 1,758 bypassed loads.
 - ``bypass_mismatch_store_reload`` makes 65 bypasses against the 100 that
   the test asks. The figure is the test's own estimate, not a requirement.
   With random group cuts the trained distance keeps changing, so fewer
   loads are predicted. The run finds and recovers mismatches as intended.
-
-Failing tests
--------------
-
-- ``ports_load_leaves_flight_read_by_move`` and ``replay_move_calls``
-  fail on the reference model. A trained load whose store has committed
-  before the load's group completes is predicted and not bypassed, with no
-  decline counted, and the block eliminates the move that reads the load
-  onto the load's own new register. The interface specification (Declines,
-  and Memory bypass, Sharing) says that the load and the moves that read it
-  are then renamed as ordinary µops. The elimination itself keeps values
-  right, because the load writes its register, so the specification or the
-  block must change, and the specification decides until then.
-  ``replay_move_calls`` stops at that check after 2,628 moves, all
-  eliminated, so the default build's figure for ``move_calls.c`` was not
-  measured on this release.
 
 Weaknesses
 ----------

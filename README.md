@@ -76,12 +76,12 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Decode ready after a walked mispredict, less the rows walked | at most 2 cycles | largest 2 | `make test` |
 | µops renamed a cycle on a loop whose move source is never rewritten | 6 | 6.000 in the default and move-elimination builds (`throughput_move_loop`, `movelim_throughput_move_loop`, `share_loop_source_never_rewritten`) | `make test` |
 | Eligible moves eliminated on `moves.S` | at least 90% | 89.57% in both builds (missed; table below) | `make test` |
-| Eligible moves eliminated on `move_calls.c` (gcc -O2) | at least 90% | 100.00% in both builds (met) | `make test` |
-| Loads bypassed on `store_reload.S` (default build, whole groups) | counted | 1,613 of 1,936 predicted, no mismatch (`bypass_store_reload`) | `make test` |
-| Bypass mismatches found and recovered on `store_reload.S` with recoveries | recovered | 37 flushes, 2,533 bypasses, Spike log matched (`bypass_recovery_store_reload`) | `make test` |
-| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +331.1 ps; default -119.6 ps (missed) | `make synth` |
+| Eligible moves eliminated on `move_calls.c` (gcc -O2) | at least 90% | 99.96% default, 100.00% move elimination (met) | `make test` |
+| Loads bypassed on `store_reload.S` (default build, whole groups) | counted | 1,758 of 1,930 predicted, no mismatch (`bypass_store_reload`) | `make test` |
+| Bypass mismatches found and recovered on `store_reload.S` with recoveries | recovered | 35 flushes, 2,442 bypasses, Spike log matched (`bypass_recovery_store_reload`) | `make test` |
+| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +331.1 ps; default -105.0 ps (missed) | `make synth` |
 | Cell area, plain build | as small as its job allows | 13,308 µm² (first release 17,161) | `make synth` |
-| Cell area, default build against the plain build | at most 1.2 | 1.452, 19,325 µm² with move elimination and bypass (missed) | `make synth` |
+| Cell area, default build against the plain build | at most 1.2 | 1.447, 19,260 µm² with move elimination and bypass (missed) | `make synth` |
 | Flops per snapshot | at most 700 | default 674, plain 546 | `make synth` |
 | Predictor RAM macros | within 4 KB for the three tables | 3 × `fakeram_64x20` (480 bytes) and 2 × `fakeregfile_128x64` for the store distance table, 712 µm² | `make synth` |
 | Paths from an input to an output without a flop | none | none in either build | `make synth` |
@@ -113,21 +113,21 @@ while its register has two or more live mappings.
 |---|---|---|---|---|---|---|---|---|
 | `moves.S`, default | 12,300 | 1,283 | 1,243 | 1 | 39 | 0 | 31, 25.84 | 11,086 (90.13%) |
 | `moves.S`, move elimination | 12,300 | 1,283 | 1,243 | 1 | 39 | 0 | 31, 25.84 | 11,086 (90.13%) |
-| `move_calls.c`, default | not measured | | | | | | | |
+| `move_calls.c`, default | 11,748 | 5 | 0 | 0 | 0 | 5 | 25, 20.10 | 11,748 (100.00%) |
 | `move_calls.c`, move elimination | 11,724 | 0 | 0 | 0 | 0 | 0 | 26, 20.06 | 11,724 (100.00%) |
 
 `moves.S` meets the 90% target in neither build (89.57%), and
-`move_calls.c` meets it in the move-elimination build. The sizes alone
+`move_calls.c` meets it in both (99.96% and 100.00%). The sizes alone
 would allow 90.13% on `moves.S`, 69 moves more than the block eliminates.
-The default build's run of `move_calls.c` stops at a check of the
-reference model after 2,628 moves, all eliminated (see
-`doc/known_issues.rst`, Failing tests), so its row was not measured on this
-release. The synthesis slacks take an ideal clock and wire loads by
+The five moves of `move_calls.c` under Other read a predicted load that
+was not bypassed, which the specification renames as ordinary µops. The synthesis slacks take an ideal clock and wire loads by
 fan-out. Layout, with real wires and the router's repair, meets 400 MHz where the synthesis estimate does not. `make coverage` was not run on this release's RTL: on the RTL before the decline change it gave 99.7% of lines and 98.7% of branches in the default build and 99.9% and 99.7% in the plain build (99.2% and 97.0%, 94.6% and 86.9% without the listed exclusions). `make gates` was run on the RTL before the decline change only. `make mutants-equiv` was run for M45 alone. The `train_dropped` count is high on the store-reload runs
-(2,878 in `bypass_store_reload`). How it splits between extra loads and
-stores of a commit, load entries that give way to a store in the same bank
-of the store distance table, and training lost to the first lookup after a
-mismatch was not measured.
+(2,869 in `bypass_store_reload`). Measured once with counters in a copy of
+the RTL, about nine tenths of it are the extra loads and stores of a commit
+that training does not take (2,610 of 2,914 in that run), 244 load entries
+that gave way to a store in the same bank of the store distance table, 42
+requests in the reset sweep, 18 writes lost to the age sweep's clears and
+none to the first lookup after a mismatch.
 
 ## Use
 
