@@ -66,17 +66,18 @@ package rmr_pkg;
   localparam rmr_cfg_t RmrCfgMemByp = rmr_with_features(RmrCfgDefault, 1'b0, 1'b1);
 
   // Small enough for the proofs, so the register fields of the formal build
-  // use only their low bits.
+  // use only their low bits. Two ROB rows and two-bit counters bring a full
+  // ROB, saturation and trim within a few cycles of reset.
   localparam rmr_cfg_t RmrCfgFormal = '{
       Width: 2,
       IntArchRegs: 4,
       FpArchRegs: 4,
       IntPhysRegs: 12,
       FpPhysRegs: 12,
-      RobRows: 4,
+      RobRows: 2,
       Snapshots: 2,
       ShareEntries: 4,
-      CounterBits: 3,
+      CounterBits: 2,
       MovElim: 1'b1,
       MemByp: 1'b1,
       PcBits: 4,

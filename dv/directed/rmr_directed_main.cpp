@@ -35,9 +35,10 @@ bool build_config(const std::string& name, rmr::Config& cfg) {
     cfg.fp_arch = 4;
     cfg.int_phys = 12;
     cfg.fp_phys = 12;
-    cfg.rob_rows = 4;
+    cfg.rob_rows = 2;
     cfg.snapshots = 2;
     cfg.share_entries = 4;
+    cfg.counter_bits = 2;
     cfg.movelim = true;
     cfg.membyp = true;
     return true;

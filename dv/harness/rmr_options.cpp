@@ -34,9 +34,10 @@ bool build_config(const std::string& name, Config* config, unsigned* payload_bit
     c.fp_arch = 4;
     c.int_phys = 12;
     c.fp_phys = 12;
-    c.rob_rows = 4;
+    c.rob_rows = 2;
     c.snapshots = 2;
     c.share_entries = 4;
+    c.counter_bits = 2;
     c.movelim = true;
     c.membyp = true;
     *payload_bits = 2;
