@@ -351,10 +351,8 @@ module rmr_invariants
     fp_clean_d  = fp_clean_q;
     for (int i = 0; i < W; i++) begin
       if (commit_pipe_q[1][i].valid && commit_pipe_q[1][i].rd_valid) begin
-        if (commit_pipe_q[1][i].share) begin
-          int_clean_d = '0;
-          fp_clean_d  = '0;
-        end
+        if (commit_pipe_q[1][i].share && commit_pipe_q[1][i].rd_fp) fp_clean_d = '0;
+        if (commit_pipe_q[1][i].share && !commit_pipe_q[1][i].rd_fp) int_clean_d = '0;
         if (commit_pipe_q[1][i].rd_fp) begin
           fp_arch_d[commit_pipe_q[1][i].rd] = commit_pipe_q[1][i].preg;
           if (!commit_pipe_q[1][i].share) fp_clean_d[commit_pipe_q[1][i].rd] = 1'b1;
@@ -556,28 +554,47 @@ module rmr_invariants
   list_count_t [Pregs-1:0] fp_on_list;
 
   if (Pregs <= 64) begin : g_count_by_register
+    // The checks only tell none, one and more, so these counts stop at two,
+    // which keeps adders out of the solver's way.
     always_comb begin
       for (int p = 0; p < Pregs; p++) begin
-        int_live[p]    = '0;
-        fp_live[p]     = '0;
-        int_on_list[p] = '0;
-        fp_on_list[p]  = '0;
+        logic int_live_one, int_live_more, fp_live_one, fp_live_more;
+        logic int_list_one, int_list_more, fp_list_one, fp_list_more;
+        int_live_one  = 1'b0;
+        int_live_more = 1'b0;
+        fp_live_one   = 1'b0;
+        fp_live_more  = 1'b0;
+        int_list_one  = 1'b0;
+        int_list_more = 1'b0;
+        fp_list_one   = 1'b0;
+        fp_list_more  = 1'b0;
         for (int m = 0; m < Sources; m++) begin
           if (source_valid[m] && source_preg[m] == PregBits'(p)) begin
-            if (source_fp[m]) fp_live[p] = fp_live[p] + live_t'(1);
-            else int_live[p] = int_live[p] + live_t'(1);
+            if (source_fp[m]) begin
+              fp_live_more |= fp_live_one;
+              fp_live_one = 1'b1;
+            end else begin
+              int_live_more |= int_live_one;
+              int_live_one = 1'b1;
+            end
           end
         end
         for (int e = 0; e < IntSlots; e++) begin
           if (int_listed[e] && int_list[e] == PregBits'(p)) begin
-            int_on_list[p] = int_on_list[p] + list_count_t'(1);
+            int_list_more |= int_list_one;
+            int_list_one = 1'b1;
           end
         end
         for (int e = 0; e < FpSlots; e++) begin
           if (fp_listed[e] && fp_list[e] == PregBits'(p)) begin
-            fp_on_list[p] = fp_on_list[p] + list_count_t'(1);
+            fp_list_more |= fp_list_one;
+            fp_list_one = 1'b1;
           end
         end
+        int_live[p]    = int_live_more ? live_t'(2) : live_t'(int_live_one);
+        fp_live[p]     = fp_live_more ? live_t'(2) : live_t'(fp_live_one);
+        int_on_list[p] = int_list_more ? list_count_t'(2) : list_count_t'(int_list_one);
+        fp_on_list[p]  = fp_list_more ? list_count_t'(2) : list_count_t'(fp_list_one);
       end
     end
   end else begin : g_count_by_source
@@ -626,24 +643,40 @@ module rmr_invariants
   end
 
   // MAPPINGS PER ENTRY
-  // Counted the same two ways as the registers.
-  live_t [Entries-1:0] entry_mappings;
+  // An entry's register has referenced + 1 - committed live mappings, found
+  // by one of the two counts. The small builds count in unary up to one past
+  // the largest value, again to keep adders out of the solver's way.
+  localparam int unsigned MappingCap = (1 << CounterBits) + 1;
+
+  logic [Entries-1:0] entry_as_counted;
+  logic [Entries-1:0] entry_unmapped;
 
   if (Pregs <= 64) begin : g_entry_count_by_source
     always_comb begin
       for (int k = 0; k < Entries; k++) begin
-        entry_mappings[k] = '0;
+        logic [MappingCap:0] at_least;
+        logic [CounterBits:0] expected;
+        at_least    = '0;
+        at_least[0] = 1'b1;
         for (int m = 0; m < Sources; m++) begin
           if (source_valid[m] && source_fp[m] == entry_fp[k] && source_preg[m] == entry_preg[k]) begin
-            entry_mappings[k] = entry_mappings[k] + live_t'(1);
+            at_least[MappingCap:1] |= at_least[MappingCap-1:0];
           end
         end
+        expected = (CounterBits + 1)'(entry_referenced[k]) + (CounterBits + 1)'(1)
+            - (CounterBits + 1)'(entry_committed[k]);
+        entry_as_counted[k] = at_least[expected] && !at_least[int'(expected)+1];
+        entry_unmapped[k] = !at_least[1];
       end
     end
   end else begin : g_entry_count_by_register
     always_comb begin
       for (int k = 0; k < Entries; k++) begin
-        entry_mappings[k] = entry_fp[k] ? fp_live[entry_preg[k]] : int_live[entry_preg[k]];
+        live_t mappings;
+        mappings = entry_fp[k] ? fp_live[entry_preg[k]] : int_live[entry_preg[k]];
+        entry_as_counted[k] = mappings == live_t'(entry_referenced[k]) + live_t'(1)
+            - live_t'(entry_committed[k]);
+        entry_unmapped[k] = mappings == '0;
       end
     end
   end
@@ -688,12 +721,10 @@ module rmr_invariants
     for (int k = 0; k < Entries; k++) begin
       entry_counted[k] = 1'b1;
       if (entry_valid[k]) begin
-        entry_counted[k] = entry_committed[k] <= entry_referenced[k]
-            && entry_mappings[k] == live_t'(entry_referenced[k]) + live_t'(1)
-                                    - live_t'(entry_committed[k]);
+        entry_counted[k] = entry_committed[k] <= entry_referenced[k] && entry_as_counted[k];
       end
       if (entry_zombie[k]) begin
-        entry_counted[k] = Cfg.MemByp && !entry_valid[k] && entry_mappings[k] == '0;
+        entry_counted[k] = Cfg.MemByp && !entry_valid[k] && entry_unmapped[k];
       end
       for (int j = 0; j < k; j++) begin
         if ((entry_valid[k] || entry_zombie[k]) && (entry_valid[j] || entry_zombie[j])

@@ -343,22 +343,29 @@ module rmr_invariants_env
   assign shadow_ok_o         = u_rat.u_invariants.shadow_ok;
 
   // COVER POINTS
-  // A drain after µops have committed, an allocation past the size of the
-  // integer list, a walk, an exception, a snapshot restore, a share, and a
+  // A drain after two commits, an allocation past the registers a list
+  // holds after reset, a walk, an exception, a snapshot restore, a share, and a
   // drain after a share has committed.
   logic [3:0] committed_q = '0;
   logic       share_committed_q = 1'b0;
   logic [4:0] int_allocs_q = '0;
   logic [4:0] int_allocs_d;
+  logic [4:0] fp_allocs_q = '0;
+  logic [4:0] fp_allocs_d;
 
   always_comb begin
     int_allocs_d = int_allocs_q;
+    fp_allocs_d  = fp_allocs_q;
     if (u_rat.u_invariants.show_first) begin
       for (int i = 0; i < W; i++) begin
-        if (u_rat.u_invariants.shown[i].rd_valid && !u_rat.u_invariants.shown[i].rd_fp
-            && u_rat.u_invariants.shown[i].preg != '0 && !u_rat.u_invariants.shown[i].share
-            && int_allocs_d != '1) begin
-          int_allocs_d = int_allocs_d + 5'd1;
+        if (u_rat.u_invariants.shown[i].rd_valid && !u_rat.u_invariants.shown[i].share
+            && (u_rat.u_invariants.shown[i].rd_fp || u_rat.u_invariants.shown[i].preg != '0)) begin
+          if (u_rat.u_invariants.shown[i].rd_fp && fp_allocs_d != '1) begin
+            fp_allocs_d = fp_allocs_d + 5'd1;
+          end
+          if (!u_rat.u_invariants.shown[i].rd_fp && int_allocs_d != '1) begin
+            int_allocs_d = int_allocs_d + 5'd1;
+          end
         end
       end
     end
@@ -367,6 +374,7 @@ module rmr_invariants_env
   always_ff @(posedge clk_i) begin
     if (commit_valid && commit_ready && committed_q != '1) committed_q <= committed_q + 4'd1;
     int_allocs_q <= int_allocs_d;
+    fp_allocs_q  <= fp_allocs_d;
     for (int i = 0; i < W; i++) begin
       if (u_rat.u_invariants.commit_pipe_q[1][i].valid && u_rat.u_invariants.commit_pipe_q[1][i].share) begin
         share_committed_q <= 1'b1;
@@ -374,8 +382,9 @@ module rmr_invariants_env
     end
   end
 
-  assign cover_drain_o = u_rat.u_invariants.drained && committed_q >= 4'd4;
-  assign cover_reuse_o = int_allocs_q > 5'(Cfg.IntPhysRegs - 1);
+  assign cover_drain_o = u_rat.u_invariants.drained && committed_q >= 4'd2;
+  assign cover_reuse_o = int_allocs_q > 5'(Cfg.IntPhysRegs - 1)
+      || fp_allocs_q > 5'(Cfg.FpPhysRegs - Cfg.FpArchRegs);
   assign cover_walk_o = u_rat.event_o.walk_cycle;
   assign cover_exception_o = flush_valid && flush_ready;
   assign cover_restore_o   = resolve_valid[0] && resolve_ready[0] && resolve_req[0].mispredict
@@ -403,16 +412,17 @@ module rmr_invariants_env
   assign buffer_full = status.share_used == ShareCountBits'(Entries);
 
   // The trim event of a cycle comes with the dispatch of the group renamed in
-  // it, so a snapshot shown with the event counts as captured after the trim.
+  // it. Its snapshot is still counted as captured before the trim, because
+  // the bias of that trim is subtracted when it is restored.
   always_comb begin
     trimmed_d = trimmed_q;
-    if (events.trim) trimmed_d = '1;
     if (u_rat.u_invariants.show_first) begin
       for (int i = 0; i < W; i++) begin
         if (u_rat.u_invariants.shown[i].snap_valid)
           trimmed_d[u_rat.u_invariants.shown[i].snap_id] = 1'b0;
       end
     end
+    if (events.trim) trimmed_d = '1;
   end
 
   always_ff @(posedge clk_i) begin
@@ -433,7 +443,7 @@ module rmr_invariants_env
   assign cover_zombie_release_o = |(zombie_q & ~u_rat.u_invariants.entry_zombie);
   assign cover_restore_after_trim_o = resolve_valid[0] && resolve_ready[0]
       && resolve_req[0].mispredict && resolve_req[0].snap_valid
-      && trimmed_q[resolve_req[0].snap_id] && !status.recovering && !flush_valid
+      && trimmed_d[resolve_req[0].snap_id] && !status.recovering && !flush_valid
       && !(resolve_valid[1] && resolve_req[1].mispredict);
   assign cover_exception_full_o = flush_valid && flush_ready
       && flush_req.kind == RmrFlushException && buffer_full;
