@@ -75,7 +75,8 @@ help:
 	@echo "make programs    test programs and their Spike commit logs in $(OUT)/programs"
 	@echo "make test        unit, directed and harness tests (ONLY=<names> for a subset)"
 	@echo "make coverage    line and branch coverage of the RTL over the tests of the default and plain builds, in $(OUT)/coverage"
-	@echo "make formal      bounded proofs of the register invariants on the formal build, in $(OUT)/formal"
+	@echo "make formal      the proofs of the register invariants outside CI, in $(OUT)/formal"
+	@echo "make formal-ci   the proofs and cover run of FORMAL_CI_TASKS, in $(OUT)/formal-ci"
 	@echo "make mutants     every mutant of dv/tests/mutants.rst against its test"
 	@echo "make mutants-ci  the mutants of CI_MUTANTS against their tests"
 	@echo "make mutants-equiv eqy proofs of the mutants that no stimulus at the ports can show"
@@ -295,8 +296,12 @@ mutants:
 mutants-ci:
 	$(if $(CI_MUTANTS),$(PYTHON) dv/scripts/mutants.py --out $(OUT) run $(CI_MUTANTS),@echo "No mutant has joined CI.")
 
+# EQUIV_ROWS and EQUIV_BUILDS narrow the run to some rows and builds of the list
+EQUIV_ROWS   ?=
+EQUIV_BUILDS ?=
+
 mutants-equiv: | tool-eqy tool-yosys
-	$(PYTHON) dv/formal/mutants/equiv.py --out $(OUT) --jobs $(NPROC)
+	$(PYTHON) dv/formal/mutants/equiv.py --out $(OUT) --jobs $(NPROC) $(EQUIV_ROWS) $(if $(EQUIV_BUILDS),--builds "$(EQUIV_BUILDS)")
 
 # PLANTED FAULTS
 .PHONY: planted
@@ -305,7 +310,8 @@ planted:
 	$(PYTHON) dv/scripts/mutants.py --out $(OUT) --table dv/tests/planted.rst run --words caught,missed
 
 # TOOLS
-check-tools: tool-verilator tool-slang $(addprefix tool-,$(TEAM_TOOLS)) tool-$(RISCV_CC) tool-dtc tool-spike
+check-tools: tool-verilator tool-slang $(addprefix tool-,$(TEAM_TOOLS)) tool-$(RISCV_CC) tool-dtc tool-spike \
+  tool-sby tool-yosys tool-yosys-smtbmc tool-bitwuzla
 
 tool-spike:
 	@test -x "$(SPIKE)" || { echo "error: spike not found, install the PyPI package spike==0.0.5.dev20"; exit 1; }

@@ -1,20 +1,35 @@
 # FORMAL PROOFS
 # Register invariants on the formal build, one task of invariants.sby a proof.
-# A task that fails, times out or ends undecided fails the target.
-FORMAL_DIR   := dv/formal/invariants
-FORMAL_TASKS := free_or_mapped shared_counts alloc_unmapped drain_lists drain_buffer reach
-FORMAL_JOBS  ?= 4
-FORMAL_OUT    = $(abspath $(OUT))/formal
+# CI runs the tasks of FORMAL_CI_TASKS (make formal-ci), and make formal runs
+# the others. A task that fails, times out or ends undecided fails its target.
+FORMAL_DIR        := dv/formal/invariants
+FORMAL_TASKS      := free_or_mapped_int free_or_mapped_fp_low free_or_mapped_fp_high \
+  shared_counts_int shared_counts_fp alloc_unmapped drain_lists drain_buffer reach
+FORMAL_CI_TASKS   ?= reach drain_lists drain_buffer free_or_mapped_int free_or_mapped_fp_high
+FORMAL_REST_TASKS  = $(filter-out $(FORMAL_CI_TASKS),$(FORMAL_TASKS))
+FORMAL_JOBS       ?= 3
+FORMAL_OUT         = $(abspath $(OUT))/formal
 
-.PHONY: formal
+.PHONY: formal formal-ci
 
-formal: | tool-sby tool-yosys tool-yosys-smtbmc tool-bitwuzla
-	@rm -rf $(FORMAL_OUT) && mkdir -p $(FORMAL_OUT)
-	-cd $(FORMAL_DIR) && sby -f -j $(FORMAL_JOBS) --prefix $(FORMAL_OUT)/invariants invariants.sby $(FORMAL_TASKS) \
-	  > $(FORMAL_OUT)/sby.log 2>&1
-	@status=0; for task in $(FORMAL_TASKS); do \
-	  result=$$(head -n 1 $(FORMAL_OUT)/invariants_$$task/status 2>/dev/null || echo "NOT RUN"); \
-	  echo "formal $$task: $$result"; \
+# Proof run: output folder, tasks
+define formal_run
+	@rm -rf $(1) && mkdir -p $(1)
+	-cd $(FORMAL_DIR) && sby -f -j $(FORMAL_JOBS) --prefix $(1)/invariants invariants.sby $(2) > $(1)/sby.log 2>&1
+	@status=0; for task in $(2); do \
+	  result=$$(head -n 1 $(1)/invariants_$$task/status 2>/dev/null || echo "NOT RUN"); \
+	  time=$$(sed -n 's/.*summary: Elapsed clock time \[H:MM:SS (secs)\]: \([0-9:]*\).*/\1/p' \
+	    $(1)/invariants_$$task/logfile.txt 2>/dev/null | head -n 1); \
+	  echo "formal $$task: $$result $${time:+($$time)}"; \
 	  case "$$result" in PASS*) ;; *) status=1 ;; esac; \
 	done; \
-	test $$status = 0 || { grep -h "summary\|DONE\|ERROR" $(FORMAL_OUT)/sby.log | tail -20; exit 1; }
+	test $$status = 0 || { grep -h "summary\|DONE\|ERROR" $(1)/sby.log | tail -20; exit 1; }
+	@grep -h "Reached cover statement" $(1)/invariants_reach/logfile.txt 2>/dev/null \
+	  | sed 's/.*step \([0-9]*\) at .*: \(c_[a-z_]*\).*/  cover \2 at step \1/' || true
+endef
+
+formal: | tool-sby tool-yosys tool-yosys-smtbmc tool-bitwuzla
+	$(call formal_run,$(FORMAL_OUT),$(FORMAL_REST_TASKS))
+
+formal-ci: | tool-sby tool-yosys tool-yosys-smtbmc tool-bitwuzla
+	$(call formal_run,$(FORMAL_OUT)-ci,$(FORMAL_CI_TASKS))

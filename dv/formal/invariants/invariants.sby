@@ -1,30 +1,34 @@
-# Register invariants of rmr_rat on the formal build, one task a proof.
-# Every proof is bounded model checking from reset: a task passes when no
-# trace of up to its depth in cycles (reset included) breaks its assertion.
-# No proof is by induction. The reach task shows the step at which the
-# traffic first reaches each cover point, bypass, trim and zombie release
-# among them. The bypass predictor is read from the cut library, in which
-# its lookup result is a free input of every cycle.
-
 [tasks]
-free_or_mapped
-shared_counts
+# Split by register class, which the solver takes far better than both
+# classes at once, and the FP registers mapped at reset (p0 to p3) apart
+free_or_mapped_int
+free_or_mapped_fp_low
+free_or_mapped_fp_high
+shared_counts_int
+shared_counts_fp
 alloc_unmapped
 drain_lists
 drain_buffer
 reach
 
 [options]
-free_or_mapped: mode bmc
-free_or_mapped: depth 9
-shared_counts: mode bmc
-shared_counts: depth 9
+# Bounded from reset, and deep enough for every cover of reach but the reuse
+free_or_mapped_int: mode bmc
+free_or_mapped_int: depth 11
+free_or_mapped_fp_low: mode bmc
+free_or_mapped_fp_low: depth 11
+free_or_mapped_fp_high: mode bmc
+free_or_mapped_fp_high: depth 11
+shared_counts_int: mode bmc
+shared_counts_int: depth 11
+shared_counts_fp: mode bmc
+shared_counts_fp: depth 11
 alloc_unmapped: mode bmc
 alloc_unmapped: depth 11
 drain_lists: mode bmc
-drain_lists: depth 10
+drain_lists: depth 11
 drain_buffer: mode bmc
-drain_buffer: depth 10
+drain_buffer: depth 11
 reach: mode cover
 reach: depth 13
 vcd off
@@ -34,9 +38,13 @@ timeout 7200
 smtbmc bitwuzla
 
 [script]
+# The bypass predictor comes from the cut library, with its lookup result free
 read_slang --ignore-assertions -f rtl/rmr_rat.f --libmap cut.map -L cut rmr_invariants.sv rmr_invariants_bind.sv rmr_invariants_env.sv --top rmr_invariants_env
-free_or_mapped: read_slang rtl/rmr_pkg.sv rmr_invariants_top.sv --top rmr_invariants_top -G Check=1
-shared_counts: read_slang rtl/rmr_pkg.sv rmr_invariants_top.sv --top rmr_invariants_top -G Check=16
+free_or_mapped_int: read_slang rtl/rmr_pkg.sv rmr_invariants_top.sv --top rmr_invariants_top -G Check=1 -G FpRegisters=0
+free_or_mapped_fp_low: read_slang rtl/rmr_pkg.sv rmr_invariants_top.sv --top rmr_invariants_top -G Check=1 -G IntRegisters=0 -G FpRegisters=15
+free_or_mapped_fp_high: read_slang rtl/rmr_pkg.sv rmr_invariants_top.sv --top rmr_invariants_top -G Check=1 -G IntRegisters=0 -G FpRegisters=65520
+shared_counts_int: read_slang rtl/rmr_pkg.sv rmr_invariants_top.sv --top rmr_invariants_top -G Check=16 -G EntryClasses=1
+shared_counts_fp: read_slang rtl/rmr_pkg.sv rmr_invariants_top.sv --top rmr_invariants_top -G Check=16 -G EntryClasses=2
 alloc_unmapped: read_slang rtl/rmr_pkg.sv rmr_invariants_top.sv --top rmr_invariants_top -G Check=2
 drain_lists: read_slang rtl/rmr_pkg.sv rmr_invariants_top.sv --top rmr_invariants_top -G Check=4
 drain_buffer: read_slang rtl/rmr_pkg.sv rmr_invariants_top.sv --top rmr_invariants_top -G Check=8

@@ -7,7 +7,9 @@ module rmr_invariants_env
     localparam int unsigned RowBits   = rmr_row_bits(Cfg),
     localparam int unsigned SlotBits  = rmr_slot_bits(Cfg),
     localparam int unsigned CountBits = rmr_count_bits(Cfg),
-    localparam int unsigned ArchBits  = rmr_arch_bits(Cfg)
+    localparam int unsigned ArchBits  = rmr_arch_bits(Cfg),
+    localparam int unsigned Pregs     = 1 << rmr_preg_bits(Cfg),
+    localparam int unsigned Entries   = Cfg.ShareEntries
 ) (
     input logic clk_i,
 
@@ -32,9 +34,12 @@ module rmr_invariants_env
     input logic [ SlotBits-1:0]               flush_slot_i,
 
     // CHECKS AND COVER POINTS
-    output logic active_o,
-    output logic free_or_mapped_ok_o,
-    output logic shared_counts_ok_o,
+    output logic               active_o,
+    output logic               recovering_o,
+    output logic [  Pregs-1:0] int_placed_o,     // free or mapped, by register
+    output logic [  Pregs-1:0] fp_placed_o,
+    output logic [Entries-1:0] entry_counted_o,  // counts match, by entry
+    output logic [Entries-1:0] entry_fp_o,
     output logic alloc_unmapped_ok_o,
     output logic drain_lists_ok_o,
     output logic drain_buffer_ok_o,
@@ -59,7 +64,6 @@ module rmr_invariants_env
   localparam int unsigned PregBits = rmr_preg_bits(Cfg);
   localparam int unsigned SnapBits = rmr_snap_bits(Cfg);
   localparam int unsigned Rows = Cfg.RobRows;
-  localparam int unsigned Entries = Cfg.ShareEntries;
   localparam int unsigned FreeCountBits = rmr_free_count_bits(Cfg);
   localparam int unsigned RowCountBits = rmr_row_count_bits(Cfg);
   localparam int unsigned ShareCountBits = rmr_share_count_bits(Cfg);
@@ -335,8 +339,11 @@ module rmr_invariants_env
   end
 
   // CHECKS
-  assign free_or_mapped_ok_o = u_rat.u_invariants.free_or_mapped_ok;
-  assign shared_counts_ok_o  = u_rat.u_invariants.shared_counts_ok;
+  assign recovering_o        = u_rat.u_invariants.recovering;
+  assign int_placed_o        = u_rat.u_invariants.int_placed;
+  assign fp_placed_o         = u_rat.u_invariants.fp_placed;
+  assign entry_counted_o     = u_rat.u_invariants.entry_counted;
+  assign entry_fp_o          = u_rat.u_invariants.entry_fp;
   assign alloc_unmapped_ok_o = u_rat.u_invariants.alloc_unmapped_ok;
   assign drain_lists_ok_o    = u_rat.u_invariants.drain_lists_ok;
   assign drain_buffer_ok_o   = u_rat.u_invariants.drain_buffer_ok;

@@ -2,15 +2,21 @@
 module rmr_invariants_top
   import rmr_pkg::*;
 #(
-    // free or mapped, allocation, drained lists, drained buffer, shared counts
-    parameter logic [4:0] Check = '1,
-
     localparam rmr_cfg_t    Cfg       = RmrCfgFormal,
     localparam int unsigned W         = Cfg.Width,
     localparam int unsigned RowBits   = rmr_row_bits(Cfg),
     localparam int unsigned SlotBits  = rmr_slot_bits(Cfg),
     localparam int unsigned CountBits = rmr_count_bits(Cfg),
-    localparam int unsigned ArchBits  = rmr_arch_bits(Cfg)
+    localparam int unsigned ArchBits  = rmr_arch_bits(Cfg),
+    localparam int unsigned Pregs     = 1 << rmr_preg_bits(Cfg),
+
+    // free or mapped, allocation, drained lists, drained buffer, shared counts
+    parameter logic [4:0] Check = '1,
+    // Registers placed by free or mapped, and classes of the entries whose
+    // counts are checked (bit 0 integer, bit 1 FP)
+    parameter logic [Pregs-1:0] IntRegisters = '1,
+    parameter logic [Pregs-1:0] FpRegisters = '1,
+    parameter logic [1:0] EntryClasses = '1
 ) (
     input logic                               clk_i,
     input logic                               decode_valid_i,
@@ -33,9 +39,16 @@ module rmr_invariants_top
     input logic [ SlotBits-1:0]               flush_slot_i
 );
 
-  logic active;
-  logic free_or_mapped_ok;
-  logic shared_counts_ok;
+  localparam int unsigned Entries = Cfg.ShareEntries;
+
+  logic                active;
+  logic                recovering;
+  logic [  Pregs-1:0]  int_placed;
+  logic [  Pregs-1:0]  fp_placed;
+  logic [Entries-1:0]  entry_counted;
+  logic [Entries-1:0]  entry_fp;
+  logic                free_or_mapped_ok;
+  logic                shared_counts_ok;
   logic alloc_unmapped_ok;
   logic drain_lists_ok;
   logic drain_buffer_ok;
@@ -77,8 +90,11 @@ module rmr_invariants_top
       .flush_row_i               (flush_row_i),
       .flush_slot_i              (flush_slot_i),
       .active_o                  (active),
-      .free_or_mapped_ok_o       (free_or_mapped_ok),
-      .shared_counts_ok_o        (shared_counts_ok),
+      .recovering_o              (recovering),
+      .int_placed_o              (int_placed),
+      .fp_placed_o               (fp_placed),
+      .entry_counted_o           (entry_counted),
+      .entry_fp_o                (entry_fp),
       .alloc_unmapped_ok_o       (alloc_unmapped_ok),
       .drain_lists_ok_o          (drain_lists_ok),
       .drain_buffer_ok_o         (drain_buffer_ok),
@@ -101,6 +117,18 @@ module rmr_invariants_top
   );
 
   // CHECKS
+  // A proof can take a part of the registers or entries, because the solver
+  // takes each class far better alone than both together.
+  always_comb begin
+    shared_counts_ok = 1'b1;
+    for (int k = 0; k < Entries; k++) begin
+      if (EntryClasses[entry_fp[k]]) shared_counts_ok &= entry_counted[k];
+    end
+    free_or_mapped_ok = &(int_placed | ~IntRegisters) && &(fp_placed | ~FpRegisters);
+    shared_counts_ok |= recovering;
+    free_or_mapped_ok |= recovering;
+  end
+
   always_comb begin
     if (active) begin
       a_shadow : assert (shadow_ok);

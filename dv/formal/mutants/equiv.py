@@ -123,6 +123,7 @@ def main():
     parser.add_argument("--out", default="build")
     parser.add_argument("--jobs", type=int, default=1, help="eqy jobs")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one proof, in seconds")
+    parser.add_argument("--builds", default="", help="run only these builds of each row, all of its builds by default")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -135,6 +136,19 @@ def main():
     if args.ids:
         proofs = [proof for proof in proofs if proof["id"] in args.ids]
         errors += [f"{ident} is not in {args.list}" for ident in args.ids if ident not in {p["id"] for p in proofs}]
+    if errors or not proofs:
+        for error in errors or ["no proof to run"]:
+            print(f"error: {error}", file=sys.stderr)
+        return 1
+
+    only_builds = args.builds.split()
+    for build in only_builds:
+        if build not in BUILDS:
+            errors.append(f"unknown build {build}")
+    if only_builds:
+        for proof in proofs:
+            proof["builds"] = [build for build in proof["builds"] if build in only_builds]
+        proofs = [proof for proof in proofs if proof["builds"]]
     if errors or not proofs:
         for error in errors or ["no proof to run"]:
             print(f"error: {error}", file=sys.stderr)
