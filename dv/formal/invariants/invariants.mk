@@ -5,7 +5,7 @@
 FORMAL_DIR        := dv/formal/invariants
 FORMAL_TASKS      := free_or_mapped_int free_or_mapped_fp_low free_or_mapped_fp_high \
   shared_counts_int shared_counts_fp alloc_unmapped drain_lists drain_buffer reach
-FORMAL_CI_TASKS   ?= reach drain_lists drain_buffer free_or_mapped_int free_or_mapped_fp_high
+FORMAL_CI_TASKS   ?= free_or_mapped_int free_or_mapped_fp_high alloc_unmapped reach drain_lists drain_buffer
 FORMAL_REST_TASKS  = $(filter-out $(FORMAL_CI_TASKS),$(FORMAL_TASKS))
 FORMAL_JOBS       ?= 3
 FORMAL_OUT         = $(abspath $(OUT))/formal
@@ -17,10 +17,10 @@ define formal_run
 	@rm -rf $(1) && mkdir -p $(1)
 	-cd $(FORMAL_DIR) && sby -f -j $(FORMAL_JOBS) --prefix $(1)/invariants invariants.sby $(2) > $(1)/sby.log 2>&1
 	@status=0; for task in $(2); do \
-	  result=$$(head -n 1 $(1)/invariants_$$task/status 2>/dev/null || echo "NOT RUN"); \
+	  result=$$(awk 'NR == 1 { print $$1 }' $(1)/invariants_$$task/status 2>/dev/null); \
 	  time=$$(sed -n 's/.*summary: Elapsed clock time \[H:MM:SS (secs)\]: \([0-9:]*\).*/\1/p' \
 	    $(1)/invariants_$$task/logfile.txt 2>/dev/null | head -n 1); \
-	  echo "formal $$task: $$result $${time:+($$time)}"; \
+	  echo "formal $$task: $${result:-NOT RUN} $${time:+($$time)}"; \
 	  case "$$result" in PASS*) ;; *) status=1 ;; esac; \
 	done; \
 	test $$status = 0 || { grep -h "summary\|DONE\|ERROR" $(1)/sby.log | tail -20; exit 1; }
