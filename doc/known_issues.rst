@@ -9,25 +9,36 @@ reason given here are listed in ``dv/tests/known_failures.list``, so that
 Checks not built or outside CI
 ------------------------------
 
-- ``make formal`` checks the register invariants by bounded model checking
-  only, at depths of 9 to 11 cycles from reset (see the test plan,
-  Register invariants). Trim and zombie release are first reached at step
-  10, within ``alloc_unmapped`` only, and the restore after a trim and the
-  drains after commits at steps 11 and 12, beyond every depth. On this
-  release's RTL ``free_or_mapped`` and ``shared_counts`` did not finish
-  their last step at depth 10 in 44 minutes, so they now run at depth 9
-  (2 and 5 minutes), one cycle less than on the RTL before the decline
-  change. Each further cycle costs several times the solver time of the one
-  before. ``make formal`` runs outside CI, as does ``make coverage``.
-- No proof is by induction. k-induction of ``shared_counts`` (SymbiYosys
-  mode prove, depth 6) fails in its induction step, from a state that no
-  trace from reset reaches: nothing ties the checker's shadow of the µops
-  in flight to the rename log, the map, the free-list heads and the
-  snapshots, and those strengthening invariants are not written. A PDR run
-  of the same property did not converge in eight minutes.
-- ``make mutants-equiv`` was not run again after the formal build gained
-  memory bypass, so its results for M03, M06, M28 and M31 in that build
-  are of the earlier configuration.
+- The register invariants are proved by bounded model checking only, to
+  depth 11 from reset on the formal build (see the test plan, Register
+  invariants). Every feature case the proofs cover (saturation, a full
+  buffer, bypass and its mismatch flush, trim, zombie release, a restore
+  after a trim, the drains) is first reached by step 10, so it lies within
+  every proof. Sequences that need more than ten cycles after reset are
+  not proved and are checked only in simulation. An allocation past the
+  registers a list holds after reset comes at step 12, beyond every proof.
+- No proof is by induction. k-induction of ``shared_counts`` fails in its
+  induction step from states that no trace from reset reaches, because
+  nothing ties the checker's shadow of the µops in flight to the rename
+  log, the map table, the snapshots and the commit map, and those
+  strengthening invariants are not written. PDR (``abc pdr``) did not
+  converge on ``shared_counts`` in eight minutes on the earlier formal
+  build, nor on ``shared_counts`` or ``free_or_mapped`` in runs of three to
+  five minutes on this one. Each cycle of depth costs the solver several times the one
+  before, and the checks of both register classes at once cost several
+  times the sum of the classes alone, which is why the tasks are split.
+- The formal build has two ROB rows and two-bit counters, so the proofs say
+  nothing of walks over more rows or of wider counters. Only the harness
+  runs of the larger builds check those.
+- Mutant M28 (the memory kind of FP stores) is not equal to the design on
+  the formal build with memory bypass (``make mutants-equiv``, partition
+  ``map_read_fp``), and its listed test runs on the plain build, where it
+  cannot show. It needs a test in a build with bypass, which is not
+  written. ``make mutants-equiv`` fails on it until then. M03 and M31 were
+  proved equal and M06 found different on that build again, and the
+  default and bypass builds were not run again for any of these rows.
+- ``make formal`` runs the proofs outside CI. CI runs ``make formal-ci``,
+  the cover run and the cheaper proofs (see the README).
 - ``make coverage`` runs outside CI. It measures the default and plain
   builds only. Left unreached in both are the arm of the free list's
   pointer distance for two pointers on the same lap (two points), and in

@@ -99,51 +99,87 @@ assertion for the proofs and a concurrent assertion in simulation:
 - after a drain, both lists hold every register the architectural map does
   not name (``drain_lists``) and the buffer is empty (``drain_buffer``). A
   drain is a state with nothing in flight or at dispatch, no commit or
-  recovery in progress, no zombie, and every architectural register rewritten by a
-  committed µop that is not an eliminated move since the last eliminated
-  move committed.
+  recovery in progress, no zombie, and every architectural register of a
+  class rewritten by a committed µop that is not a share (an eliminated
+  move or a bypassed load) since the last share of that class committed.
 
-``make formal`` checks them with SymbiYosys on the formal build, which has
-move elimination and memory bypass. The environment makes only legal
-traffic: ALU µops, moves, zero idioms, low-confidence branches and jalr,
-FP moves, ld, sd, fld and fsd, narrower loads and stores, dispatch
-backpressure, in-order commits, resolves, exceptions, and bypass-mismatch
-flushes that name a dispatched bypassed load not committed in that cycle.
+``make formal-ci`` and ``make formal`` check them with SymbiYosys on the
+formal build (``RmrCfgFormal``), which has move elimination and memory
+bypass. It has two ROB rows and two-bit counters, so a full ROB and a
+counter at its limit come within a few cycles of reset. The environment
+makes only legal traffic: ALU µops, moves, zero idioms, low-confidence
+branches and jalr, FP moves, ld, sd, fld and fsd, narrower loads and
+stores, dispatch backpressure, in-order commits from the cycle after
+dispatch, resolves, exceptions, and bypass-mismatch flushes that name a
+dispatched bypassed load not committed in that cycle.
 The proofs read the design with the bypass predictor replaced by a formal
 model, whose lookup result (valid, confidence, distance and slot) is a free
 choice in every cycle and whose producer row follows from the distance as
 in the predictor. The product RTL is read unchanged.
 
-Every proof is a bounded model check from reset, so a pass means that no
-trace of up to its depth in cycles, reset included, breaks the property.
-k-induction does not close with the checks above alone (see the known
-issues). The ``reach`` task shows at which step the traffic first reaches
-each case:
+Every proof is a bounded model check from reset (kind ``bmc``), so a pass
+means that no trace of up to its depth in cycles, reset included, breaks
+the property. No proof is by induction (see the known issues). The solver
+takes one register class far better than both together, so
+``free_or_mapped`` and ``shared_counts`` are split by class, and the FP
+registers further into those mapped at reset (p0 to p3) and the others.
+The tasks of one check together cover every register and entry.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
+     - Check
      - Kind
      - Depth (cycles)
-   * - ``free_or_mapped``
-     - bounded
-     - 9
-   * - ``shared_counts``
-     - bounded
-     - 9
-   * - ``alloc_unmapped``
-     - bounded
+     - Run by
+   * - ``free_or_mapped_int``
+     - ``free_or_mapped``, integer registers
+     - bmc
      - 11
+     - ``make formal-ci``
+   * - ``free_or_mapped_fp_low``
+     - ``free_or_mapped``, FP registers p0 to p3
+     - bmc
+     - 11
+     - ``make formal``
+   * - ``free_or_mapped_fp_high``
+     - ``free_or_mapped``, FP registers p4 and up
+     - bmc
+     - 11
+     - ``make formal-ci``
+   * - ``shared_counts_int``
+     - ``shared_counts``, entries of integer registers
+     - bmc
+     - 11
+     - ``make formal``
+   * - ``shared_counts_fp``
+     - ``shared_counts``, entries of FP registers
+     - bmc
+     - 11
+     - ``make formal``
+   * - ``alloc_unmapped``
+     - ``alloc_unmapped``
+     - bmc
+     - 11
+     - ``make formal-ci``
    * - ``drain_lists``
-     - bounded
-     - 10
+     - ``drain_lists``
+     - bmc
+     - 11
+     - ``make formal-ci``
    * - ``drain_buffer``
-     - bounded
-     - 10
+     - ``drain_buffer``
+     - bmc
+     - 11
+     - ``make formal-ci``
    * - ``reach``
+     - the cover points below
      - cover
      - 13
+     - ``make formal-ci``
+
+The ``reach`` task shows at which step the traffic first reaches each case:
 
 .. list-table::
    :header-rows: 1
@@ -152,27 +188,25 @@ each case:
      - First reached at step
    * - a share, a bypass
      - 5
-   * - a snapshot restore, an exception, a bypass mismatch, every buffer
-       entry in use, an exception with every entry in use
+   * - a snapshot restore, an exception, a bypass mismatch, a referenced
+       counter at its limit, every buffer entry in use, an exception with
+       every entry in use
      - 6
-   * - a referenced counter at its limit
-     - 8
    * - a walk
      - 9
-   * - a trim, a zombie released
+   * - a trim, a zombie released, a restore of a snapshot captured before a
+       trim, a drain after two commits, a drain after a share has committed
      - 10
-   * - a restore of a snapshot captured before a trim
-     - 11
-   * - a drain after four commits, an integer register reused, a drain
-       after a share has committed
+   * - an allocation past the registers a list holds after reset
      - 12
 
 Steps count from 0, the reset cycle, so a cover reached at step n lies
-within a bounded proof of depth n + 1 or more. Trim and zombie release lie
-within ``alloc_unmapped`` only, and the restore after a trim and the drains
-after commits lie beyond every proof. Past those depths the checks run
-only in simulation, where the checker is bound into every harness and
-directed run. ``make formal`` runs outside CI.
+within a bounded proof of depth n + 1 or more. Every case but the last lies
+within every proof. The drains cannot come earlier: the share and the three
+rewrites of its class that a drain needs take two commit groups, which end
+C2 at steps 8 and 9. Past depth 11 the checks run only in simulation, where
+the checker is bound into every harness and directed run, the random runs
+of the formal build included.
 
 Harness runs
 ------------

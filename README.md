@@ -90,8 +90,8 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Router DRC violations and unrouted nets | none | 0 and 0 of 154,609; 5 of 5 macros placed | `make pnr` |
 | Core area and utilization after layout | | 39,232.5 µm², 55.3% (152,908 cells) | `make pnr` |
 | Snapshot clock gates in layout | timed | 48 gates, enable setup +787.2 ps at the slow corner, hold +221.0 ps at the fast corner, clock tree built through them | `make pnr` |
-| Register invariants on the formal build (two wide, both features, predictor lookups free) | proved, each proof with its depth | all six tasks pass, bounded from reset: `free_or_mapped` and `shared_counts` to depth 9, `drain_lists` and `drain_buffer` to 10, `alloc_unmapped` to 11, and the `reach` cover to 13, which reaches bypass, mismatch, a full buffer, counter saturation, trim, zombie release and a restore after a trim by step 11; no proof by induction | `make formal` |
-| Mutants killed by their tests | every row, at most two waived | 43 of 48 killed by their tests (32 of them in `.ci/run`, all 43 in one full run of it); M03, M28, M31 and M45 proved equal to the design, M45 on this release and the others on earlier ones; M37 waived | `make mutants-ci`, `make mutants-equiv` |
+| Register invariants on the formal build (two wide, two ROB rows, two-bit counters, both features, predictor lookups free) | proved, each proof with its depth | all nine tasks pass, bounded from reset (bmc) to depth 11, with the `reach` cover run to 13; every feature case (counter saturation, a full buffer, bypass and its mismatch flush, trim, zombie release, a restore after a trim, the drains) is first reached by step 10, within every proof; no proof by induction; tasks, wall times and the RTL each ran on are listed below | `make formal-ci`, `make formal` |
+| Mutants killed by their tests | every row, at most two waived | 43 of 48 killed by their tests (32 of them in `.ci/run`, all 43 in one full run of it); M45 proved equal to the design on this release, M03 and M31 on the formal build with bypass (two rows, two-bit counters), and M03, M28 and M31 in the other builds on earlier releases; M28 differs on the formal build with bypass and needs a test in a build with bypass; M37 waived | `make mutants-ci`, `make mutants-equiv` |
 | Routed and synthesized netlists equal to the RTL, RAM macros at their pins | proved | routed netlist proved equal on this release; the synthesized netlist was proved by `make equiv` on the RTL before this release's decline change and not again | `make pnr`, `make equiv` |
 | Planted faults caught by the harness | every row | 10 of 10 (P01 to P10; P08 by the reference model only) | `make planted` |
 
@@ -111,7 +111,7 @@ eliminates every eligible move, with no limit on entries or counters.
 
 `moves.S` meets the 90% target in neither build, and `move_calls.c` meets
 it in both. The synthesis slacks take an ideal clock and wire loads by
-fan-out. Layout, with real wires and the router's repair, meets 400 MHz where the synthesis estimate does not. `make coverage` was not run on this release's RTL: on the RTL before the decline change it gave 99.7% of lines and 98.7% of branches in the default build and 99.9% and 99.7% in the plain build (99.2% and 97.0%, 94.6% and 86.9% without the listed exclusions). `make gates` was run on the RTL before the decline change only. `make mutants-equiv` was run for M45 alone. The `train_dropped` count is high on the store-reload runs
+fan-out. Layout, with real wires and the router's repair, meets 400 MHz where the synthesis estimate does not. `make coverage` was not run on this release's RTL: on the RTL before the decline change it gave 99.7% of lines and 98.7% of branches in the default build and 99.9% and 99.7% in the plain build (99.2% and 97.0%, 94.6% and 86.9% without the listed exclusions). `make gates` was run on the RTL before the decline change only. `make mutants-equiv` was run for M45, and for M03, M06, M28 and M31 on the formal build only. The `train_dropped` count is high on the store-reload runs
 (2,878 in `bypass_store_reload`). How it splits between extra loads and
 stores of a commit, load entries that give way to a store in the same bank
 of the store distance table, and training lost to the first lookup after a
@@ -135,7 +135,8 @@ Other targets:
 | `make mutants-ci` | the mutants that run in CI |
 | `make mutants-equiv` | proofs that the mutants no test can kill leave the design unchanged |
 | `make planted` | planted faults of each kind the harness must catch |
-| `make formal` | bounded proofs of the register invariants on the formal build, both features in, with the predictor's lookups free |
+| `make formal-ci` | the cover run and the cheaper proofs of the register invariants (`FORMAL_CI_TASKS`), which CI runs |
+| `make formal` | the other proofs of the register invariants, outside CI |
 | `make pnr` | layout of the default build at 400 MHz by the router under the stock ASAP7 flow, from the netlist of `make synth`, with its figures and the routed netlist proved equal to the RTL |
 | `make equiv` | proof that the synthesized netlist of the default build equals the RTL, with the RAM macros compared at their pins |
 | `make gates` | the synthesized netlist in one top-level test against the model, and a reset from unknown state that must leave every control output known |
