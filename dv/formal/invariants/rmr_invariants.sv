@@ -184,7 +184,7 @@ module rmr_invariants
   logic [CountBits-1:0] commit_slot_q;
   logic [IntArch-1:0][PregBits-1:0] int_arch_q;
   logic [FpArch-1:0][PregBits-1:0] fp_arch_q;
-  logic [IntArch-1:0] int_clean_q;  // rewritten by a non-move since the last committed move
+  logic [IntArch-1:0] int_clean_q;  // rewritten by a non-share since the class's last share
   logic [FpArch-1:0] fp_clean_q;
   logic held_q;  // dispatch register held from the last cycle
   point_t point_q;
@@ -769,9 +769,9 @@ module rmr_invariants
   // INVARIANT 3: FULL LISTS AND AN EMPTY BUFFER AFTER A DRAIN
   // A drain: nothing in flight or shown at dispatch, no commit in C1 or C2, no
   // recovery, no zombie, and every architectural register rewritten by a
-  // committed µop other than an eliminated move since the last eliminated
-  // move committed. Zombies go out one a cycle after the recovery that made
-  // them, so a drain waits for the last of them.
+  // committed µop other than a share since the last share of its class
+  // committed. Zombies go out one a cycle after the recovery that made them,
+  // so a drain waits for the last of them.
   logic                     drained;
   logic                     rob_empty;
   logic [FreeCountBits-1:0] int_named;
