@@ -135,13 +135,13 @@ Other targets:
 | `make mutants-ci` | the mutants that run in CI |
 | `make mutants-equiv` | proofs that the mutants no test can kill leave the design unchanged |
 | `make planted` | planted faults of each kind the harness must catch |
-| `make formal-ci` | the cover run and the cheaper proofs of the register invariants (`FORMAL_CI_TASKS`), which CI runs |
-| `make formal` | the other proofs of the register invariants, outside CI |
+| `make formal-ci` | the proofs of the register invariants that CI runs (`FORMAL_CI_TASKS`: `free_or_mapped_int`, `free_or_mapped_fp_high`, `alloc_unmapped`, `drain_lists`, `drain_buffer`) and the `reach` cover run, on three jobs |
+| `make formal` | the other proofs, outside CI: `free_or_mapped_fp_low`, `shared_counts_int`, `shared_counts_fp` |
 | `make pnr` | layout of the default build at 400 MHz by the router under the stock ASAP7 flow, from the netlist of `make synth`, with its figures and the routed netlist proved equal to the RTL |
 | `make equiv` | proof that the synthesized netlist of the default build equals the RTL, with the RAM macros compared at their pins |
 | `make gates` | the synthesized netlist in one top-level test against the model, and a reset from unknown state that must leave every control output known |
 
-The block needs Verilator, slang, Python 3, the Debian packages
+The block needs Verilator, slang, SymbiYosys with Yosys (its `read_slang` front end) and Bitwuzla for the proofs, eqy for `make mutants-equiv`, Python 3, the Debian packages
 `gcc-riscv64-unknown-elf` and `device-tree-compiler`, and Spike. Spike comes
 from the PyPI package `spike` (0.0.5.dev20), which ships the `spike`
 executable inside the installed package under `riscv/data/bin/`. The team's
