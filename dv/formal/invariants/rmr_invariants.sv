@@ -654,7 +654,7 @@ module rmr_invariants
   if (Pregs <= 64) begin : g_entry_count_by_source
     always_comb begin
       for (int k = 0; k < Entries; k++) begin
-        logic [MappingCap:0] at_least;
+        logic [ MappingCap:0] at_least;
         logic [CounterBits:0] expected;
         at_least    = '0;
         at_least[0] = 1'b1;

@@ -36,29 +36,29 @@ module rmr_invariants_env
     // CHECKS AND COVER POINTS
     output logic               active_o,
     output logic               recovering_o,
-    output logic [  Pregs-1:0] int_placed_o,     // free or mapped, by register
+    output logic [  Pregs-1:0] int_placed_o,                // free or mapped, by register
     output logic [  Pregs-1:0] fp_placed_o,
-    output logic [Entries-1:0] entry_counted_o,  // counts match, by entry
+    output logic [Entries-1:0] entry_counted_o,             // counts match, by entry
     output logic [Entries-1:0] entry_fp_o,
-    output logic alloc_unmapped_ok_o,
-    output logic drain_lists_ok_o,
-    output logic drain_buffer_ok_o,
-    output logic shadow_ok_o,
-    output logic cover_drain_o,
-    output logic cover_reuse_o,
-    output logic cover_walk_o,
-    output logic cover_exception_o,
-    output logic cover_restore_o,
-    output logic cover_share_o,
-    output logic cover_drain_share_o,
-    output logic cover_bypass_o,
-    output logic cover_mismatch_o,
-    output logic cover_saturated_o,
-    output logic cover_full_o,
-    output logic cover_trim_o,
-    output logic cover_zombie_release_o,
-    output logic cover_restore_after_trim_o,
-    output logic cover_exception_full_o
+    output logic               alloc_unmapped_ok_o,
+    output logic               drain_lists_ok_o,
+    output logic               drain_buffer_ok_o,
+    output logic               shadow_ok_o,
+    output logic               cover_drain_o,
+    output logic               cover_reuse_o,
+    output logic               cover_walk_o,
+    output logic               cover_exception_o,
+    output logic               cover_restore_o,
+    output logic               cover_share_o,
+    output logic               cover_drain_share_o,
+    output logic               cover_bypass_o,
+    output logic               cover_mismatch_o,
+    output logic               cover_saturated_o,
+    output logic               cover_full_o,
+    output logic               cover_trim_o,
+    output logic               cover_zombie_release_o,
+    output logic               cover_restore_after_trim_o,
+    output logic               cover_exception_full_o
 );
 
   localparam int unsigned PregBits = rmr_preg_bits(Cfg);

@@ -41,33 +41,33 @@ module rmr_invariants_top
 
   localparam int unsigned Entries = Cfg.ShareEntries;
 
-  logic                active;
-  logic                recovering;
-  logic [  Pregs-1:0]  int_placed;
-  logic [  Pregs-1:0]  fp_placed;
-  logic [Entries-1:0]  entry_counted;
-  logic [Entries-1:0]  entry_fp;
-  logic                free_or_mapped_ok;
-  logic                shared_counts_ok;
-  logic alloc_unmapped_ok;
-  logic drain_lists_ok;
-  logic drain_buffer_ok;
-  logic shadow_ok;
-  logic cover_drain;
-  logic cover_reuse;
-  logic cover_walk;
-  logic cover_exception;
-  logic cover_restore;
-  logic cover_share;
-  logic cover_drain_share;
-  logic cover_bypass;
-  logic cover_mismatch;
-  logic cover_saturated;
-  logic cover_full;
-  logic cover_trim;
-  logic cover_zombie_release;
-  logic cover_restore_after_trim;
-  logic cover_exception_full;
+  logic               active;
+  logic               recovering;
+  logic [  Pregs-1:0] int_placed;
+  logic [  Pregs-1:0] fp_placed;
+  logic [Entries-1:0] entry_counted;
+  logic [Entries-1:0] entry_fp;
+  logic               free_or_mapped_ok;
+  logic               shared_counts_ok;
+  logic               alloc_unmapped_ok;
+  logic               drain_lists_ok;
+  logic               drain_buffer_ok;
+  logic               shadow_ok;
+  logic               cover_drain;
+  logic               cover_reuse;
+  logic               cover_walk;
+  logic               cover_exception;
+  logic               cover_restore;
+  logic               cover_share;
+  logic               cover_drain_share;
+  logic               cover_bypass;
+  logic               cover_mismatch;
+  logic               cover_saturated;
+  logic               cover_full;
+  logic               cover_trim;
+  logic               cover_zombie_release;
+  logic               cover_restore_after_trim;
+  logic               cover_exception_full;
 
   rmr_invariants_env u_env (
       .clk_i                     (clk_i),
