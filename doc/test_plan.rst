@@ -123,7 +123,11 @@ the property. No proof is by induction (see the known issues). The solver
 takes one register class far better than both together, so
 ``free_or_mapped`` and ``shared_counts`` are split by class, and the FP
 registers further into those mapped at reset (p0 to p3) and the others.
-The tasks of one check together cover every register and entry.
+The tasks of one check together cover every register and entry. The split
+proofs fail where they should: on a copy of the RTL whose free list writes
+a released register with its low bit flipped, ``free_or_mapped_int``
+fails at step 9, and on a copy whose buffer ignores commits,
+``shared_counts_int`` fails at step 9.
 
 .. list-table::
    :header-rows: 1
