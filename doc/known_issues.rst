@@ -49,63 +49,87 @@ Checks not built or outside CI
   logic of the features that build leaves out. Without them it is 94.6%
   of lines and 86.9% of branches (``make coverage``).
 
+- ``make pnr``, ``make equiv``, ``make gates``, ``make formal`` and
+  ``make coverage`` were not run on the RTL with root share ports, so the
+  layout, equivalence, gate-level, proof and coverage figures of the README
+  are of the RTL before it.
+
 Targets missed
 --------------
 
-- Move target. ``replay_moves`` eliminates 88.69% of the eligible moves of
-  ``moves.S`` (10,909 of 12,300) in both the default and the
+- Move target. ``replay_moves`` eliminates 89.57% of the eligible moves of
+  ``moves.S`` (11,017 of 12,300) in both the default and the
   move-elimination build, against at least 90% (``make test``). Of the
-  1,391 moves not eliminated, 1,174 meet the counter limit and 217 are
-  pre-declined on the free-entry count. The program keeps many registers
-  shared at once (a nine-way fan-out and long-lived sources).
-- ``replay_move_loop`` eliminates 648 moves of the move loop against the
+  1,283 moves not eliminated, 1,243 meet the counter limit, 39 belong to a
+  root past the four share ports and one finds the buffer full. The
+  program keeps many registers shared at once (a nine-way fan-out and
+  long-lived sources). The reference model, renaming the same groups with
+  no limit but the buffer's 32 entries and 3-bit counters, eliminates
+  11,086 (90.13%). ``replay_move_calls`` eliminated all 11,773 moves of
+  ``move_calls.c`` with the reference model before its checks of roots and
+  ports, and with them it stops at the case under Failing tests.
+- ``replay_move_loop`` eliminates 670 moves of the move loop against the
   1,200 that the test asks, and every miss meets the counter limit. The
   loop's move source is never rewritten, and with 3-bit counters and commit
   several groups behind rename the entry returns to the limit after each
   trim. A decline costs no cycle, so the rename rate is not affected:
-  ``throughput_move_loop`` renames 6.000 µops a cycle with 1,369 moves
+  ``throughput_move_loop`` renames 6.000 µops a cycle with 1,474 moves
   eliminated, in both builds with move elimination.
-- Area ratio. The default build (move elimination and bypass) is 1.475
-  times the plain build in ``make synth`` (19,636 against 13,309 µm²),
+- Area ratio. The default build (move elimination and bypass) is 1.452
+  times the plain build in ``make synth`` (19,325 against 13,308 µm²),
   against at most 1.2. The architecture's area budget splits the 2,660 µm²
   that the target allows by part, and every part but the RAM macros is
   over its budget. Against the plain build the default build adds the
-  sharing buffer (2,921 against 1,100 µm²), the predictor's logic (147
-  against 100), the rename log (872 against 330), the pipeline's bypass,
-  share, chain and decline logic (911 against 300), the commit map's
-  training request (260 against 70), the map table's hints (252 against
-  30), recovery (59 against 18) and the free lists' late pop select and
-  decode (194 against none). The buffer alone is almost three times its
-  budget: its 13 match ports of 32 entries, the trim with the retired and
-  bias counters, and the snapshot counters. Merging the offers of one root
-  into fewer match ports, which R1's count by root now allows, is not
+  sharing buffer (2,621 against 1,100 µm²), the predictor's logic (152
+  against 100), the rename log (868 against 330), the pipeline's bypass,
+  share port, chain and decline logic (1,010 against 300), the commit map's
+  training request (258 against 70), the map table (70 against 30, with no
+  hints left, from cells upsized on the failing R2 paths), recovery with
+  the walk's grouping by register (108 against 18) and the free lists'
+  late pop select and decode (218 against none). Root ports took the
+  buffer from 2,921 µm², and removing the hints and the pre-decline took
+  the map table from 252 µm², but the pipeline grew from 911 µm². Of the
+  buffer synthesized alone, the snapshots take about 895 µm² and the six
+  commit lanes with the counters and trim they drive about 895 µm², which
+  leaves no room for the 1,100 µm² budget however the rename side is
   built. The log's remaining cost is mostly storage that the features
   read: 252 wide-memory bits, 42 rows of 14 lookup bits and 42 row share
   flags, with their write enables and read selects. The commit map's is
   mostly the six slots' PC and address fields held through C1 and the two
   request registers, which keep training in the cycle after C2.
-- Timing of the default build. ``make synth`` gives -90.1 ps at the slow
-  corner, from the R2 register through the group's bypass and share
-  offers into the bypass register that R1 loads. By group: ``r1`` -63.0 ps
-  (R1's decode, move chains and entry needs into the pop counts), ``r2``,
-  ``r2_assign`` and ``r2_free_lists`` -2.2 ps (R2 through the buffer's
-  decline into the late pop count and a free list's snapshot head),
-  ``recovery_walk`` -60.5 ps (the walk's use of the rename match ports),
-  and every other group meets (``r2_map`` +21.5, ``r2_log`` +46.5,
-  ``r1_forward`` +43.9, ``c2`` +209.5). Two rounds of fixes in the
-  rename pipeline were made: the flight test is registered a cycle ahead,
-  the bypass value register is formed before the decline, the root slots
-  of the moves come decoded from R1, the operands of R2 are single
-  selects, and the buffer tests saturation per entry from registered
-  counters. One intermediate run reached -55.2 ps overall with ``r2`` at
-  +26.5 ps, but its RTL was changed again and is not the landed one.
-  Synthesis of small changes moves the worst path by 100 ps or more, so the
-  figures are those of the landed RTL only. The plain build meets 400 MHz
-  with +250.5 ps. Layout of the landed RTL is reported in the README.
+- Timing of the default build. ``make synth`` gives -119.6 ps at the slow
+  corner, from the R2 register through the share ports, the buffer's match
+  and accepted ranks, the declines and R2's late selects of a store's data
+  register into the bypass register that R1 loads for the next group. By
+  group: ``r2`` and ``r2_map`` -81.5 ps (the same path into a map
+  snapshot), ``r2_free_lists`` -33.5 ps, ``r1`` -10.6 ps and ``r2_log``
+  -8.9 ps. The others meet (``recovery_walk`` +35.5, ``r2_assign`` +57.6,
+  ``r1_map_read`` +40.0, ``r1_forward`` +119.0, ``r2_dispatch`` +143.6,
+  ``c2`` +170.0). Root ports took ``r1`` from -63.0 ps and
+  ``recovery_walk`` from -60.5 ps, but R2 was -2.2 ps before. Four
+  syntheses of RTL that differed in small ways gave a worst slack between
+  -44.8 and -171.2 ps, so the figures are those of the landed RTL only. The
+  plain build meets 400 MHz with +331.1 ps.
 - ``bypass_mismatch_store_reload`` makes 65 bypasses against the 100 that
   the test asks. The figure is the test's own estimate, not a requirement.
   With random group cuts the trained distance keeps changing, so fewer
   loads are predicted. The run finds and recovers mismatches as intended.
+
+Failing tests
+-------------
+
+- ``ports_load_leaves_flight_read_by_move`` and ``replay_move_calls``
+  fail on the reference model. A trained load whose store has committed
+  before the load's group completes is predicted and not bypassed, with no
+  decline counted, and the block eliminates the move that reads the load
+  onto the load's own new register. The interface specification (Declines,
+  and Memory bypass, Sharing) says that the load and the moves that read it
+  are then renamed as ordinary µops. The elimination itself keeps values
+  right, because the load writes its register, so the specification or the
+  block must change, and the specification decides until then.
+  ``replay_move_calls`` stops at that check after 2,628 moves, all
+  eliminated, so the default build's figure for ``move_calls.c`` was not
+  measured on this release.
 
 Weaknesses
 ----------
@@ -115,25 +139,23 @@ Weaknesses
   valids and the pop counts go unknown. The tests drive known values, and
   the synthesized netlist started from unknown state keeps every control
   output known (``make gates``), so only the assertion sees it.
-- ``mispredict_moves`` no longer reaches its cover point
-  ``restore_counts_equal`` (a restore that leaves ``committed`` equal to
-  ``referenced``), and fails on it. Entries shared only by moves now trim
-  as soon as an overwrite commits, so an entry seldom holds ``committed``
-  at a restore in that run. ``mixed_sort`` still reaches the point and
-  requires it.
-- Bypass weaknesses found by the review of its plan: a reload of a
+- Bypass weakness found by the review of its plan: a reload of a
   loop-invariant value chains every bypass onto one register, which
-  saturates, and no hint pre-declines a bypass (design review BY-9).
-  Sequence rows wrap at 1,024 rows, so an old distance-table entry can
-  train a false distance (BY-10). The predictor's dropped-store barrier is
-  never retired, so once it is about 1,024 rows old it can block training
-  of short distances until the next dropped store.
-- The directed test ``bypass_replay_commit_in_flight`` fails its cover
-  condition: a load group declined in the cycle in which the commit of its
-  producer's row is accepted, or the one after. The test sends the store
-  and load groups back to back, and without a replay cycle the load group
-  completes before the store's row can commit. The test needs a gap
-  between the two groups to reach the case again.
+  saturates, and the buffer declines each such bypass at the limit (design
+  review BY-9).
+- The predictor's age sweep clears every distance-table entry once a lap of
+  the sweep (at least 128 cycles) passes without a training request. Where
+  commit advances fewer than R rows in that time, a load after the gap
+  loses a producer it could have trained on. The bound on entry age rests
+  on commit advancing at most one sequence row a cycle. The unit testbench
+  also sends some rows out of commit order, where the bound does not hold,
+  so those requests check the rules only and not the absence of aliases.
+- The age sweep takes a read port from a training load once a word has
+  waited three cycles, and its clears take a bank's write port. Both are
+  counted in ``train_dropped``.
+- The age sweep and the barrier's retirement change the architecture of
+  the predictor after its plan was reviewed, and they have not had an
+  independent review of their own.
 - Which loads are bypassed is taken from the block and checked against the
   rules, not predicted: the model does not hold the predictor's tables.
   The predictor is checked cycle by cycle against its own model only in
@@ -155,22 +177,20 @@ Weaknesses
 - Mutants cover the predictor (three rows in CI, M37 waived because it
   edits only the text of an elaboration check), the training request of
   commit, the commit side, trim and zombie release of the sharing buffer,
-  the share walk of recovery, and with M51 to M56 the share offers, entry
-  needs and pre-decline of the rename pipeline, its R2 assignment and the
-  bypass unit. The bypass paths of the pipeline itself (value pointers,
-  flight test and lookup) hold no row yet, because the draw of M53 and M54
-  was kept to its share, decline, pop and hint lines.
-- ``.ci/run`` runs 32 of the 43 killed mutant rows. M39 to M50, drawn
+  the share walk of recovery, and with M51, M52, M54 and M55 the share
+  offers of the rename pipeline, its R2 assignment and the bypass unit. The
+  bypass paths of the pipeline itself (value pointers, flight test and
+  lookup) and the root ports hold no row yet.
+- ``.ci/run`` runs 30 of the mutant rows. M39 to M50, drawn
   from the sharing buffer, commit's training request and recovery's share
   walk, are killed by their unit testbenches in ``make mutants`` but left
   out of CI: with them one run of ``.ci/run`` took 21 minutes, against the
   aim of ten. Without them it takes about 14 minutes on this machine, most
   of it in the mutant builds beside the tests.
-- M53 and M56 change only the cause counted for a share past a full
-  buffer, which the buffer then declines itself, so only the event counts
-  at the ports show them and ``share_full_counts_group_in_r2`` is the one
-  test that kills them. M54 is killed by the invariant that every register
-  is free or mapped, which fires before the test's own check of releases.
+- The mutant rows were not run again on the root-port RTL. M53 and M56
+  left the table because their lines are gone, and the rows drawn from the
+  rename pipeline, R1, R2, the sharing buffer and recovery now sit in
+  changed code, so whether their tests still kill them is not known.
 - M32 and M33 now apply the same fault, because the mutant script finds a
   moved line by its text and both texts resolve to one reset line of the
   free list. The draw also keeps out only the recorded line numbers of
@@ -193,7 +213,10 @@ Weaknesses
 - The model does not check the ``stall_*`` events or ``byp_mismatch``, and
   does not check the free and row counts during a recovery, where the
   specification leaves them open. Which moves are eliminated is taken from
-  the block and checked against the rules, not predicted. The harness
+  the block and checked against the root, port and buffer rules. Where a
+  predicted load was not bypassed, its value register cannot be seen, so a
+  later root of its group may be declined for the ports or accepted, and
+  the load's own shares may count under any decline cause. The harness
   checks the four stall events and ``byp_mismatch`` away from resets and
   recoveries, and the register stalls only for groups that offer no share.
   ``stall_recovery`` is not checked.
@@ -211,9 +234,13 @@ Weaknesses
 - The Verilator waiver for ``SYNCASYNCNET`` on ``rst_ni`` is needed because
   ``disable iff`` counts as a synchronous use. It could hide a real
   synchronous use of the reset.
-- With the pre-decline on the free-entry count, a first offer is never
-  declined for a full buffer at the top level, so ``decline_full`` is
-  reached only in the sharing buffer's unit testbench.
+- Whether a predicted load whose producer leaves flight, or whose value
+  register is p0, holds a root number is left free by the specification,
+  so a group with more roots than ports around such a load has two allowed
+  outcomes. The reference model tries the load without a number, at its
+  own slot and at the first move that reads it, and accepts any of them.
+- The formal build has one share port, so its groups reach the port limit,
+  but ``make formal`` was not run on this RTL.
 - The elaboration check reads the clock gate wrapper as a black box, and
   then warns that registers clock it through the enables. The warnings are
   expected and the check passes.

@@ -230,7 +230,13 @@ With move elimination the harness finishes an eliminated move at dispatch,
 counts live mappings per register (shares included) and checks each cycle,
 away from recoveries, that the free counts move by exactly the registers
 taken and the registers whose last live mapping ended by a commit. It
-reports the share of eligible moves eliminated. ``replay_moves`` measures
+reports the share of eligible moves eliminated, and beside it the moves
+that the reference model eliminates on the same groups when it is held
+only to the buffer's sizes (``sized_moves_eliminated``). In that count a
+move is eliminated when its source register keeps fewer than
+2\ :sup:`CounterBits` live mappings and holds an entry or finds one of the
+``ShareEntries`` free, and an entry is held only while two or more
+mappings are live. ``replay_moves`` measures
 the move target (at least 90%) on ``moves.S``, which has 41 eligible moves a
 pass: argument moves around calls, ``add`` and ``or`` forms, integer and FP
 rotations, a nine-way fan-out, chains in a group, and moves from a
@@ -342,6 +348,11 @@ producer is not told apart. The directed tests that aim at the same corners
 ``share_exception_buffer_full`` and ``bypass_exception_buffer_full``)
 check their exact timing.
 
+``mispredict_moves`` offers a commit in every cycle and gives most
+mispredicted branches a snapshot (``--commit-rate 1.0``,
+``--low-conf-mispredict 0.8``), so that the overwrite of a move's
+destination has committed by the time a younger mispredict restores.
+
 ``stall_fp_random`` and ``plain_stall_fp_random`` run random paths made
 mostly of FP arithmetic (``--random-fp 0.95``) with commit held back, so
 that the FP list runs out before the rows do. ``width_random_fsw`` and
@@ -422,10 +433,26 @@ specification fixes around that choice:
   an entry has ``committed`` at least one (and, if a bypass has shared it,
   ``retired`` at least one) at the start of the cycle. Whether a zombie, or an entry freed
   in the same cycle, raises it is left open.
-- ``move_eligible`` is exact, ``move_eliminated`` matches the dispatched
-  bits, and every eligible move that was not eliminated is matched by one
-  pre-decline or decline event, counted no later than the cycle its group
-  completes. A group never completes in a cycle with a decline.
+- ``move_eligible`` is exact and ``move_eliminated`` matches the
+  dispatched bits.
+- The shares of each dispatched group are grouped by root and the roots
+  numbered as the interface specification states. Every root past K must
+  be declined whole. Roots at or below K that name one register join, with
+  their shares ordered by root number and then by slot. The shares of a
+  register that held an entry at the start of the cycle must be accepted
+  in that order up to 7 less its ``referenced`` at the start of the cycle,
+  and the other registers must take the entries free at the start of the
+  cycle in the order of their lowest root numbers, all their shares or
+  none. ``decline_saturated``, ``decline_full`` and ``decline_ports`` must
+  equal the declines of each cause, and are raised only in the cycle a
+  group completes.
+- A predicted load that was not bypassed hides its value register, and one
+  bypassed from p0 makes no share. Whether either holds a root number, at
+  the load's slot or at the first move that reads it, is left open by the
+  specification, so each numbering is tried. A later register that may
+  join the hidden one may be declined whole, and the hidden root's shares
+  may count under any cause or none. The moves that read a load that was
+  not bypassed must not be eliminated.
 - After an exception, ``decode_ready_o`` rises exactly one cycle after the
   copy plus one cycle for each row in flight whose group eliminated a move
   onto a register other than p0.
@@ -447,10 +474,10 @@ next one, by the model and by the directed tests alike.
    * - ``share_chain_past_saturation``
      - with no commit, moves 1 to 7 from one register are eliminated and the
        8th is declined and renamed in the same cycle, which moves a younger
-       share onto the register its source now reads; the next group's move
-       reads the map before the hint is set and is declined too, and a
-       later move is pre-declined by the hint until a trim after a
-       committed overwrite clears it (DR-3, DR-8, SR-5)
+       share onto the register its source now reads; every later move of
+       the register is declined by the buffer with no cycle lost, until a
+       trim after a committed overwrite brings it below the limit (DR-3,
+       DR-8, SR-5)
    * - ``share_restore_between_move_and_redefinition``
      - a restore to a snapshot between a move and the squashed redefinition
        of its source, and one to a snapshot after the redefinition, accepted
@@ -495,10 +522,11 @@ next one, by the model and by the directed tests alike.
        ``decline_mismatch_flush``
      - a decline in the cycle of a resolve and of a mismatch flush
    * - ``decline_commit_frees_entry``
-     - a decline for a full buffer in the cycle a commit frees an entry,
-       after a stale shared hint
+     - a decline for a full buffer in the cycle a commit frees an entry, of
+       a move whose register lost its entry to a trim
    * - ``decline_move_and_bypass``
-     - a declined move and a declined bypass in one group
+     - a declined move and a declined bypass of the same register in one
+       group, whose roots join
    * - ``review_p0_bypass_leaves_flight``
      - a p0 bypass whose producer commits while its group waits on a
        nearly empty list: the stall covers the load and the move through it
@@ -533,10 +561,33 @@ next one, by the model and by the directed tests alike.
      - a one-group loop moving from a register that is never rewritten, at
        six µops a cycle with elimination going on past seven moves (DR-8)
    * - ``share_full_counts_group_in_r2``
-     - four free entries and two back-to-back groups of three new roots,
-       where the second group counts the needs of the first while that one
-       completes R2, so two of its moves are pre-declined and none is
-       declined at the buffer
+     - four free entries and two back-to-back groups of three new roots: the
+       first takes three entries as it completes, and the buffer declines
+       two roots of the second for a full buffer in the next cycle
+   * - ``ports_roots_past_limit``
+     - six moves of six registers without entries: the two roots past K = 4
+       are declined with ``decline_ports`` and take registers in slot order
+       in the same cycle, and the others take one entry each
+   * - ``ports_root_past_limit_read_by_move``
+     - a root past the ports read by a younger move of its group, which has
+       the same root and is declined with it, and by the next group
+   * - ``ports_shares_past_counter_limit``
+     - one root shared from five slots with room for three in its entry,
+       beside a second root: the first three shares in slot order are
+       accepted and the last two declined for saturation
+   * - ``ports_walk_four_roots``
+     - a row with shares of four registers, two of them twice, undone by a
+       walk without a snapshot and by the exception share walk, after which
+       every entry is free
+   * - ``ports_snapshot_capture_counts``
+     - a snapshot taken mid-group keeps the accepted shares at or before its
+       branch: two shares before the branch with room for one leave the
+       restored count at the limit, and one share on each side with room
+       for two leave it one below
+   * - ``ports_one_register_two_names``
+     - x1 and x5 name one shared register with room for two shares, and a
+       group moves from x1, x5 and x1: the roots join with the shares of x1
+       first, so the move of x5 is declined for saturation
    * - ``share_rs2_move_after_decline``
      - a move from rs2 shares a register that its group allocates after a
        move declined for saturation, and both registers are released once
@@ -677,8 +728,37 @@ copies, narrow stores read back wide and loads after loads.
        mismatch
    * - ``bypass_exception_buffer_full``
      - same-group pairs with commit held fill all 32 entries with bypass
-       shares and decline or pre-decline the rest, then an exception over
-       every row
+       shares and decline the rest, then an exception over every row
+   * - ``ports_bypass_and_move_one_register``
+     - a trained load and a move of the store's data register in one group,
+       in both orders: the roots join and the register takes one entry for
+       both shares
+   * - ``ports_bypass_among_roots``
+     - a trained load after moves of four other roots, where its root is the
+       fifth and the load and the move that reads it are declined, and
+       before them, where it is bypassed and the last move's root is the
+       fifth
+   * - ``ports_load_leaves_flight_read_by_move``
+     - a trained load whose store has committed before its group completes
+       is predicted and not bypassed, and the load and the move that reads
+       it are renamed as ordinary µops
+   * - ``review_ls1_store_data_allocated``
+     - a load bypassed from a store of its own group whose data register
+       slot 0 allocates, beside a move of that register: the two roots
+       join, the register takes one entry with both shares, and a mismatch
+       flush of the load gives both back and frees it (LS-1)
+   * - ``review_ls5_bypass_declined_at_limit``
+     - a bypass declined at an entry at the limit sets no bypass bit, so six
+       committed overwrites give six trims with only two retired shares
+       (LS-5)
+   * - ``review_ls6_p0_bypass_numbering``
+     - a load bypassed from ``sd x0`` takes p0 and a move of it too, and the
+       move of the fourth other register is accepted or declined for the
+       ports as the load's numbering is left open (LS-6)
+   * - ``review_ls8_one_port``
+     - two moves of two registers: on the formal build, with one port, the
+       second root is declined for the ports, and on the movelim build both
+       are eliminated (LS-8)
    * - ``bypass_rows_full``
      - a trained load renamed with 41 rows in flight is bypassed from its
        store at age 40 from the commit row
@@ -694,10 +774,11 @@ copies, narrow stores read back wide and loads after loads.
        renaming with a bypass; the group is never dispatched, and the share
        walk visits its row
    * - ``bypass_replay_commit_in_flight``
-     - load groups declined for saturated moves and replayed, with the
-       commit delay swept until a commit of the producer's row falls in the
-       decline or the replay cycle of some group, which the test asserts
-       (DR-2); default build only, because it needs moves
+     - load groups with a move declined for saturation, sent a gap of 0 to
+       6 cycles behind their store group with commit delays of 1 to 3, so
+       that the commit of the producer's row is accepted in the cycle the
+       load group completes, or the one before, for some group, which the
+       test asserts (DR-2); default build only, because it needs moves
 
 The directed tests drive fixed PC bits and a fixed history for each group
 of a loop, so the predictor sees the same load again, and send the PC,

@@ -39,6 +39,7 @@ bool build_config(const std::string& name, rmr::Config& cfg) {
     cfg.snapshots = 2;
     cfg.share_entries = 4;
     cfg.counter_bits = 2;
+    cfg.share_ports = 1;
     cfg.movelim = true;
     cfg.membyp = true;
     return true;
@@ -91,6 +92,7 @@ int main(int argc, char** argv) {
   rmr::add_share_tests(tests);
   rmr::add_bypass_tests(tests);
   rmr::add_decline_tests(tests);
+  rmr::add_port_tests(tests);
   if (list) {
     for (const rmr::TestCase& t : tests) std::printf("%s\n", t.name);
     return 0;
