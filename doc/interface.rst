@@ -66,7 +66,8 @@ fields.
 The package names five builds: ``RmrCfgDefault`` (both features),
 ``RmrCfgPlain`` (neither), ``RmrCfgMovElim``, ``RmrCfgMemByp`` and
 ``RmrCfgFormal`` (two wide, four architectural and twelve physical registers
-per class, two rows, two snapshots, a four-entry buffer with two-bit counters, one share port). The formal build
+per class, two rows, two snapshots, a four-entry buffer with two-bit
+counters, one share port). The formal build
 uses only the low two bits of every architectural register field of an
 instruction. Widths written log2(n) below are rounded up.
 

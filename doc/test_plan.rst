@@ -105,8 +105,9 @@ assertion for the proofs and a concurrent assertion in simulation:
 
 ``make formal-ci`` and ``make formal`` check them with SymbiYosys on the
 formal build (``RmrCfgFormal``), which has move elimination and memory
-bypass. It has two ROB rows and two-bit counters, so a full ROB and a
-counter at its limit come within a few cycles of reset. The environment
+bypass. It has two ROB rows, two-bit counters and one share port, so a
+full ROB and a counter at its limit come within a few cycles of reset, and
+a full buffer takes a new register from each of four groups. The environment
 makes only legal traffic: ALU µops, moves, zero idioms, low-confidence
 branches and jalr, FP moves, ld, sd, fld and fsd, narrower loads and
 stores, dispatch backpressure, in-order commits from the cycle after
@@ -193,10 +194,10 @@ The ``reach`` task shows at which step the traffic first reaches each case:
    * - a share, a bypass
      - 5
    * - a snapshot restore, an exception, a bypass mismatch, a referenced
-       counter at its limit, every buffer entry in use, an exception with
-       every entry in use
+       counter at its limit
      - 6
-   * - a walk
+   * - a walk, every buffer entry in use, an exception with every entry in
+       use
      - 9
    * - a trim, a zombie released, a restore of a snapshot captured before a
        trim, a drain after two commits, a drain after a share has committed
