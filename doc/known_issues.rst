@@ -17,19 +17,21 @@ Checks not built or outside CI
   every proof. Sequences that need more than ten cycles after reset are
   not proved and are checked only in simulation. An allocation past the
   registers a list holds after reset comes at step 12, beyond every proof.
-- No proof is by induction. k-induction of ``shared_counts`` fails in its
-  induction step from states that no trace from reset reaches, because
-  nothing ties the checker's shadow of the µops in flight to the rename
-  log, the map table, the snapshots and the commit map, and those
-  strengthening invariants are not written. PDR (``abc pdr``) did not
-  converge on ``shared_counts`` in eight minutes on the earlier formal
-  build, nor on ``shared_counts`` or ``free_or_mapped`` in runs of three to
-  five minutes on this one. Each cycle of depth costs the solver several times the one
-  before, and the checks of both register classes at once cost several
-  times the sum of the classes alone, which is why the tasks are split.
-- The formal build has two ROB rows and two-bit counters, so the proofs say
-  nothing of walks over more rows or of wider counters. Only the harness
-  runs of the larger builds check those.
+- No proof is by induction. k-induction of ``shared_counts`` failed in its
+  induction step on the earlier formal build, from states that no trace from
+  reset reaches, because nothing ties the checker's shadow of the µops in
+  flight to the rename log, the map table, the snapshots and the commit map,
+  and those strengthening invariants are not written. It was not tried
+  again. PDR (``abc pdr``) did not converge on ``shared_counts`` in eight
+  minutes on the earlier formal build, nor on ``shared_counts`` or
+  ``free_or_mapped`` in runs of three to five minutes on the two-row build.
+  Each cycle of depth costs the solver several times the one before, and the
+  checks of both register classes at once cost several times the sum of the
+  classes alone, which is why the tasks are split.
+- The formal build has two ROB rows, two-bit counters and one share port, so
+  the proofs say nothing of walks over more rows, of wider counters or of
+  two roots shared by one group, which the buffer's ports group and rank.
+  Only the harness runs of the larger builds check those.
 - Mutant M28 (the memory kind of FP stores) is not equal to the design on
   the formal build with memory bypass (``make mutants-equiv``, partition
   ``map_read_fp``), and its listed test runs on the plain build, where it

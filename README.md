@@ -129,6 +129,24 @@ stores of a commit, load entries that give way to a store in the same bank
 of the store distance table, and training lost to the first lookup after a
 mismatch was not measured.
 
+The proofs of the register invariants on this release's RTL, each bounded
+from reset on the formal build (two wide, two ROB rows, two-bit counters,
+one share port), with the solver time of each task. `make formal-ci` took
+9 min 11 s of wall clock on one job and 7 min 4 s on two, `make formal`
+ran on three.
+
+| Task | Kind | Depth | Target | Result | Solver time |
+|---|---|---|---|---|---|
+| `free_or_mapped_int` | bmc | 11 | `make formal-ci` | pass | 3:26 |
+| `free_or_mapped_fp_high` | bmc | 11 | `make formal-ci` | pass | 2:40 |
+| `alloc_unmapped` | bmc | 11 | `make formal-ci` | pass | 1:27 |
+| `drain_lists` | bmc | 11 | `make formal-ci` | pass | 0:22 |
+| `drain_buffer` | bmc | 11 | `make formal-ci` | pass | 0:13 |
+| `reach` | cover | 13 | `make formal-ci` | every cover reached, the features by step 10 | 0:22 |
+| `free_or_mapped_fp_low` | bmc | 11 | `make formal` | pass | 21:02 |
+| `shared_counts_int` | bmc | 11 | `make formal` | pass | 11:04 |
+| `shared_counts_fp` | bmc | 11 | `make formal` | SCFP_RESULT | SCFP_TIME |
+
 ## Use
 
 The test command is `make test`. It builds the test programs and their
