@@ -14,13 +14,18 @@ ONLY         ?=
 # Mutant runs drop these, because a fault often leaves a signal unused
 UNIT_WARNINGS ?= -Wall
 
-# Mutants that run in CI, by id in dv/tests/mutants.rst (see the text above its table)
-CI_MUTANTS := M02 M04 M05 M06 M07 M08 M10 M12 M13 M35 M36 M38 \
-  M16 M17 M18 M19 M20 M21 M22 M24 M25 M27 M29 M32 M33 M34 \
-  M51 M52 M53 M54 M55 M56
-
 # Rows that no test can kill, proved equal to the design by make mutants-equiv
 MUTANTS_EQUAL := dv/formal/mutants/equivalent.list
+# Mutants judged at once, and the build jobs of each
+MUTANT_JOBS  ?= $(NPROC)
+MUTANT_NPROC ?= 2
+
+# C++ compile cache of the simulation builds. The mutant copies and the builds of one
+# configuration compile mostly the same files, so they share one cache in the build folder.
+CXX_CACHE ?= $(shell command -v ccache 2> /dev/null)
+export OBJCACHE := $(CXX_CACHE)
+export CCACHE_DIR ?= $(abspath $(OUT))/ccache
+export CCACHE_BASEDIR ?= $(abspath $(OUT))
 
 # BUILDS
 BUILDS        := default plain movelim membyp formal
@@ -41,7 +46,7 @@ VERILATOR_LINT := --lint-only -Wall $(wildcard dv/lint/*.vlt)
 SLANG_LINT     := -Werror $(addprefix -f ,$(wildcard dv/lint/slang.f))
 
 # HARNESS AND DIRECTED TESTS
-TB_FLAGS = --cc --exe --build -O2 --assert --x-assign unique --x-initial unique \
+TB_FLAGS = --cc --exe --build -j $(NPROC) -O2 --assert --x-assign unique --x-initial unique \
   -f dv/tb/rmr_tb.f --top-module rmr_tb_top -GBuild=$(BUILD_$*) --Mdir $(@D)
 TB_CFLAGS = -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/tlm
 
@@ -77,7 +82,7 @@ help:
 	@echo "make coverage    line and branch coverage of the RTL over the tests of the default and plain builds, in $(OUT)/coverage"
 	@echo "make formal      bounded proofs of the register invariants on the formal build, in $(OUT)/formal"
 	@echo "make mutants     every mutant of dv/tests/mutants.rst against its test"
-	@echo "make mutants-ci  the mutants of CI_MUTANTS against their tests"
+	@echo "make mutants-ci  every mutant not proved equal to the design or waived, against its test"
 	@echo "make mutants-equiv eqy proofs of the mutants that no stimulus at the ports can show"
 	@echo "make planted     the deliberate faults of dv/tests/planted.rst, each against its harness test"
 	@echo "make check-tools the tools that CI needs"
@@ -225,7 +230,7 @@ UNIT_CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 $(OUT)/unit/%/sim: $(DESIGN) $(wildcard dv/unit/*/*) | tool-verilator
 	@rm -f $@ && mkdir -p $(@D)
 	timeout $(BUILD_TIMEOUT) verilator --binary -j $(NPROC) --timing --assert $(UNIT_WARNINGS) \
-	  --x-assign unique --x-initial unique $(wildcard dv/lint/*.vlt) \
+	  --x-assign unique --x-initial unique $(wildcard dv/lint/*.vlt dv/unit/$*/*.vlt) \
 	  -f dv/unit/$*/tb.f --top-module rmr_$*_tb --Mdir $(@D) -o sim -MAKEFLAGS "$(UNIT_CXX_OPT)" $(logged)
 
 # PROGRAMS
@@ -266,10 +271,14 @@ test: | tool-verilator tool-$(SIM) tool-$(RISCV_CC) tool-spike tool-dtc
 COV_DIR    := $(OUT)/coverage
 COV_TARGET := 90
 COV_BUILDS := default plain
-# Models with coverage points compile several times slower than without
+# Models with coverage points compile several times slower than without. At -O2 one build
+# took 24 CPU minutes, and at these levels 4, with the same run times of the directed tests.
 COV_BUILD_TIMEOUT ?= 2400
-COV_FLAGS  = --cc --exe --build -j $(NPROC) -O2 --assert --coverage-line --x-assign unique --x-initial unique \
-  -f dv/tb/rmr_tb.f --top-module rmr_tb_top -GBuild=$(BUILD_$*) --Mdir $(@D)
+COV_CXX_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COV_FLAGS  = --cc --exe --build -j $(NPROC) --output-groups 12 -O2 --assert --coverage-line \
+  --x-assign unique --x-initial unique -f dv/tb/rmr_tb.f --top-module rmr_tb_top -GBuild=$(BUILD_$*) \
+  --Mdir $(@D) -MAKEFLAGS "$(COV_CXX_OPT)"
+COV_CFLAGS = $(filter-out -O2,$(TB_CFLAGS))
 
 .PHONY: coverage
 
@@ -280,20 +289,23 @@ coverage: $(foreach build,$(COV_BUILDS),$(COV_DIR)/$(build)/directed/rmr_directe
 
 $(COV_DIR)/%/directed/rmr_directed: $(DESIGN) $(MODEL) $(wildcard dv/directed/*) | tool-verilator
 	@rm -f $@ && mkdir -p $(@D)
-	timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(TB_CFLAGS) -I$(CURDIR)/dv/directed" -o rmr_directed \
+	timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(COV_CFLAGS) -I$(CURDIR)/dv/directed" -o rmr_directed \
 	  $(wildcard dv/directed/*.cpp dv/tlm/*.cpp) $(logged)
 
 $(COV_DIR)/%/harness/rmr_harness: $(DESIGN) $(MODEL) $(wildcard dv/harness/*) | tool-verilator
 	@rm -f $@ && mkdir -p $(@D)
-	timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(TB_CFLAGS) -I$(CURDIR)/dv/harness" -o rmr_harness \
+	timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(COV_CFLAGS) -I$(CURDIR)/dv/harness" -o rmr_harness \
 	  $(wildcard dv/harness/*.cpp dv/tlm/*.cpp) $(logged)
 
-mutants:
-	@test -f dv/scripts/mutants.py || { echo "error: dv/scripts/mutants.py is missing"; exit 1; }
-	$(PYTHON) dv/scripts/mutants.py --out $(OUT) run --equivalent $(MUTANTS_EQUAL)
+MUTANT_RUN = $(PYTHON) dv/scripts/mutants.py --out $(OUT) run --equivalent $(MUTANTS_EQUAL) \
+  --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_NPROC)
 
+mutants:
+	$(MUTANT_RUN)
+
+# Every row but those proved equal to the design or waived
 mutants-ci:
-	$(if $(CI_MUTANTS),$(PYTHON) dv/scripts/mutants.py --out $(OUT) run $(CI_MUTANTS),@echo "No mutant has joined CI.")
+	$(MUTANT_RUN) --skip-listed
 
 mutants-equiv: | tool-eqy tool-yosys
 	$(PYTHON) dv/formal/mutants/equiv.py --out $(OUT) --jobs $(NPROC)
@@ -302,10 +314,12 @@ mutants-equiv: | tool-eqy tool-yosys
 .PHONY: planted
 
 planted:
-	$(PYTHON) dv/scripts/mutants.py --out $(OUT) --table dv/tests/planted.rst run --words caught,missed
+	$(PYTHON) dv/scripts/mutants.py --out $(OUT) --table dv/tests/planted.rst run --words caught,missed \
+	  --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_NPROC)
 
 # TOOLS
-check-tools: tool-verilator tool-slang $(addprefix tool-,$(TEAM_TOOLS)) tool-$(RISCV_CC) tool-dtc tool-spike
+check-tools: tool-verilator tool-verilator_coverage tool-slang $(addprefix tool-,$(TEAM_TOOLS)) tool-$(RISCV_CC) \
+  tool-dtc tool-spike tool-sby tool-yosys tool-yosys-smtbmc tool-bitwuzla
 
 tool-spike:
 	@test -x "$(SPIKE)" || { echo "error: spike not found, install the PyPI package spike==0.0.5.dev20"; exit 1; }

@@ -364,9 +364,9 @@ def first_error(log):
     return ""
 
 
-def run_tests(tree, out, labels, timeout):
+def run_tests(tree, out, labels, timeout, build_jobs):
     command = ["make", "-C", str(tree), "--no-print-directory", f"OUT={out}", f"ONLY={' '.join(labels)}",
-               f"TEST_TIMEOUT={timeout}", "UNIT_WARNINGS=-Wall -Wno-fatal", "test"]
+               f"TEST_TIMEOUT={timeout}", f"NPROC={build_jobs}", "UNIT_WARNINGS=-Wall -Wno-fatal", "test"]
     log = out / "mutant_run.log"
     out.mkdir(parents=True, exist_ok=True)
     results = out / "test" / "results.tsv"
@@ -404,7 +404,7 @@ def builds(tree):
     return check.returncode == 0
 
 
-def judge(root, work, row, timeout):
+def judge(root, work, row, timeout, build_jobs):
     tree = work / row["id"] / "src"
     copy_tree(root, tree)
     problem = apply(tree, row)
@@ -413,7 +413,7 @@ def judge(root, work, row, timeout):
     if not builds(tree):
         return "no verdict", "does not build"
     label = row["test"]
-    status, reason = run_tests(tree, work / row["id"] / "build", [label], timeout)[label]
+    status, reason = run_tests(tree, work / row["id"] / "build", [label], timeout, build_jobs)[label]
     if status == "PASS":
         return "survived", ""
     if reason.startswith("missing binary"):
@@ -433,6 +433,12 @@ def run(args):
                 print(f"{ident} is not in {args.table}", file=sys.stderr)
                 return 1
         table = [row for row in table if row["id"] in args.ids]
+    proved = proved_equal(root / args.equivalent) if args.equivalent else set()
+    if args.skip_listed:
+        left_out = [row["id"] for row in table if row["id"] in proved]
+        if left_out:
+            print(f"Not run, listed as equal to the design or waived in {args.equivalent}: {' '.join(left_out)}")
+        table = [row for row in table if row["id"] not in proved]
     if not table:
         print(f"no mutant to run in {args.table}")
         return 1
@@ -447,36 +453,40 @@ def run(args):
     labels = sorted({row["test"] for row in table})
     print(f"{len(table)} mutants against {len(labels)} tests, {args.jobs} at a time", flush=True)
 
-    # Every named test must pass on the design itself first.
-    clean_tree = work / "clean" / "src"
-    copy_tree(root, clean_tree)
-    clean = run_tests(clean_tree, work / "clean" / "build", labels, args.timeout)
-    for label in labels:
-        status, reason = clean[label]
-        print(f"clean  {label}  {status}  {reason}".rstrip(), flush=True)
-
-    verdicts = {}
-    seconds = {}
-    runnable = []
-    for row in table:
-        status, reason = clean[row["test"]]
-        if status != "PASS":
-            verdicts[row["id"]] = ("no verdict", f"{row['test']} fails without the mutant: {reason}")
-            seconds[row["id"]] = 0.0
-        else:
-            runnable.append(row)
-
     def timed(row):
         begin = time.monotonic()
-        result = judge(root, work, row, args.timeout)
+        result = judge(root, work, row, args.timeout, args.build_jobs)
         return row, result, time.monotonic() - begin
 
+    # Every named test must pass on the design itself. That run goes beside the mutants, and
+    # a row whose test fails on the design gets no verdict at the end.
+    def clean_run():
+        clean_tree = work / "clean" / "src"
+        copy_tree(root, clean_tree)
+        return run_tests(clean_tree, work / "clean" / "build", labels, args.timeout, args.build_jobs)
+
+    # Rows of top-level tests build the whole design, so they start first.
+    ordered = sorted(table, key=lambda row: row["test"].startswith("unit."))
+    verdicts = {}
+    seconds = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for future in concurrent.futures.as_completed([pool.submit(timed, row) for row in runnable]):
+        clean_future = pool.submit(clean_run)
+        futures = [pool.submit(timed, row) for row in ordered]
+        for future in concurrent.futures.as_completed(futures):
             row, result, spent = future.result()
             verdicts[row["id"]] = result
             seconds[row["id"]] = spent
             print(f"{row['id']}  {word[result[0]]}  ({spent:.0f} s)", flush=True)
+        clean = clean_future.result()
+
+    print()
+    for label in labels:
+        status, reason = clean[label]
+        print(f"clean  {label}  {status}  {reason}".rstrip(), flush=True)
+        if status != "PASS":
+            for row in table:
+                if row["test"] == label:
+                    verdicts[row["id"]] = ("no verdict", f"{label} fails without the mutant: {reason}")
 
     print()
     for row in table:
@@ -492,7 +502,6 @@ def run(args):
           f"in {time.monotonic() - start:.0f} s")
 
     # A survivor passes only with an equivalence proof listed for it, which make mutants-equiv runs.
-    proved = proved_equal(root / args.equivalent) if args.equivalent else set()
     explained = [row["id"] for row in table if verdicts[row["id"]][0] == "survived" and row["id"] in proved]
     unexplained = [row["id"] for row in table if verdicts[row["id"]][0] != "killed" and row["id"] not in explained]
     contradicted = [row["id"] for row in table if verdicts[row["id"]][0] == "killed" and row["id"] in proved]
@@ -530,8 +539,11 @@ def main():
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one test, in seconds")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="mutants run at once")
+    run_parser.add_argument("--build-jobs", type=int, default=1, help="parallel jobs of the build of one mutant")
     run_parser.add_argument("--against", help="run every chosen row against this test instead of its own")
     run_parser.add_argument("--equivalent", help="list of the rows proved equal to the design, by id")
+    run_parser.add_argument("--skip-listed", action="store_true",
+                            help="leave out the rows that the --equivalent list proves equal or waives")
     run_parser.add_argument("--words", default="killed,survived", help="what a failing and a passing test are called")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
