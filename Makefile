@@ -65,7 +65,7 @@ STARTUP       := $(CASES)/crt0.S $(CASES)/link.ld dv/scripts/check_insns.py
 RUNNER = $(PYTHON) dv/scripts/run_tests.py --out $(OUT) --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
   --unit-seeds "$(UNIT_SEEDS)" --unit-sim "$(SIM_UNIT)" $(if $(ONLY),--only "$(ONLY)")
 
-.PHONY: help lint elab synth pnr equiv gates programs test mutants mutants-ci mutants-equiv check-tools clean
+.PHONY: help lint elab synth pnr equiv gates programs test mutants mutants-ci mutants-equiv equiv-revision check-tools clean
 .DELETE_ON_ERROR:
 .SECONDARY:
 
@@ -80,10 +80,12 @@ help:
 	@echo "make programs    test programs and their Spike commit logs in $(OUT)/programs"
 	@echo "make test        unit, directed and harness tests (ONLY=<names> for a subset)"
 	@echo "make coverage    line and branch coverage of the RTL over the tests of the default and plain builds, in $(OUT)/coverage"
+	@echo "make coverage-report the summary of the last make coverage, with the exclusions as they are now"
 	@echo "make formal      bounded proofs of the register invariants on the formal build, in $(OUT)/formal"
 	@echo "make mutants     every mutant of dv/tests/mutants.rst against its test"
 	@echo "make mutants-ci  every mutant not proved equal to the design or waived, against its test"
 	@echo "make mutants-equiv eqy proofs of the mutants that no stimulus at the ports can show"
+	@echo "make equiv-revision the RTL proved equal to that of EQUIV_REV, for changes that keep behaviour"
 	@echo "make planted     the deliberate faults of dv/tests/planted.rst, each against its harness test"
 	@echo "make check-tools the tools that CI needs"
 	@echo "make clean       remove $(OUT)"
@@ -279,25 +281,36 @@ COV_FLAGS  = --cc --exe --build -j $(NPROC) --output-groups 12 -O2 --assert --co
   --x-assign unique --x-initial unique -f dv/tb/rmr_tb.f --top-module rmr_tb_top -GBuild=$(BUILD_$*) \
   --Mdir $(@D) -MAKEFLAGS "$(COV_CXX_OPT)"
 COV_CFLAGS = $(filter-out -O2,$(TB_CFLAGS))
+# These builds go without the compile cache. Every file includes a precompiled header of about
+# 80 MB, and with the cache a build of all hits took four minutes against one and a half without.
+COV_NO_CACHE := OBJCACHE=
 
-.PHONY: coverage
+.PHONY: coverage coverage-report
 
 coverage: $(foreach build,$(COV_BUILDS),$(COV_DIR)/$(build)/directed/rmr_directed $(COV_DIR)/$(build)/harness/rmr_harness) \
   programs | tool-verilator_coverage
 	$(PYTHON) dv/scripts/coverage.py --out $(OUT) --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --target $(COV_TARGET) \
 	  --builds "$(COV_BUILDS)"
 
+# Summary of the data of the last make coverage, with the exclusions as they are now
+coverage-report: | tool-verilator_coverage
+	$(PYTHON) dv/scripts/coverage.py --out $(OUT) --target $(COV_TARGET) --builds "$(COV_BUILDS)" --report-only
+
 $(COV_DIR)/%/directed/rmr_directed: $(DESIGN) $(MODEL) $(wildcard dv/directed/*) | tool-verilator
 	@rm -f $@ && mkdir -p $(@D)
-	timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(COV_CFLAGS) -I$(CURDIR)/dv/directed" -o rmr_directed \
+	$(COV_NO_CACHE) timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(COV_CFLAGS) -I$(CURDIR)/dv/directed" \
+	  -o rmr_directed \
 	  $(wildcard dv/directed/*.cpp dv/tlm/*.cpp) $(logged)
 
 $(COV_DIR)/%/harness/rmr_harness: $(DESIGN) $(MODEL) $(wildcard dv/harness/*) | tool-verilator
 	@rm -f $@ && mkdir -p $(@D)
-	timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(COV_CFLAGS) -I$(CURDIR)/dv/harness" -o rmr_harness \
+	$(COV_NO_CACHE) timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(COV_CFLAGS) -I$(CURDIR)/dv/harness" \
+	  -o rmr_harness \
 	  $(wildcard dv/harness/*.cpp dv/tlm/*.cpp) $(logged)
 
-MUTANT_RUN = $(PYTHON) dv/scripts/mutants.py --out $(OUT) run --equivalent $(MUTANTS_EQUAL) \
+# MUTANT_IDS narrows a run to some rows of the table
+MUTANT_IDS ?=
+MUTANT_RUN = $(PYTHON) dv/scripts/mutants.py --out $(OUT) run $(MUTANT_IDS) --equivalent $(MUTANTS_EQUAL) \
   --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_NPROC)
 
 mutants:
@@ -306,6 +319,15 @@ mutants:
 # Every row but those proved equal to the design or waived
 mutants-ci:
 	$(MUTANT_RUN) --skip-listed
+
+# The RTL of the work tree against that of an earlier revision, for a change that must keep
+# the behaviour, such as moving logic into a module of its own
+EQUIV_REV ?= HEAD
+EQUIV_REV_BUILDS ?= default plain movelim membyp formal
+
+equiv-revision: | tool-eqy tool-yosys
+	$(PYTHON) dv/formal/revision/equiv_revision.py --out $(OUT) --rev $(EQUIV_REV) --builds "$(EQUIV_REV_BUILDS)" \
+	  --jobs $(NPROC)
 
 mutants-equiv: | tool-eqy tool-yosys
 	$(PYTHON) dv/formal/mutants/equiv.py --out $(OUT) --jobs $(NPROC)

@@ -311,6 +311,7 @@ def main():
     parser.add_argument("--directed-list", default="dv/tests/directed.list")
     parser.add_argument("--known", default="dv/tests/known_failures.list")
     parser.add_argument("--exclusions", default="dv/tests/coverage_exclusions.list")
+    parser.add_argument("--report-only", action="store_true", help="summarize the data of the last run, running nothing")
     args = parser.parse_args()
     args.cov = f"{args.out}/coverage"
     known = run_tests.known_issues(args.known)
@@ -324,9 +325,12 @@ def main():
             failed.append((build, "no test"))
             continue
         for kind in ("harness", "directed"):
-            if any(run.kind == kind for run in runs) and not Path(binary_of(args, build, kind)).is_file():
+            if (not args.report_only and any(run.kind == kind for run in runs)
+                    and not Path(binary_of(args, build, kind)).is_file()):
                 print(f"error: {binary_of(args, build, kind)} is missing")
-        failed += run_all(args, build, runs, known)
+        # A report alone reads the data of the last run again, for example after the exclusions change.
+        if not args.report_only:
+            failed += run_all(args, build, runs, known)
         summary = None
         if merge(args, build, runs):
             try:

@@ -392,26 +392,13 @@ def run_tests(tree, out, labels, timeout, build_jobs):
     return outcome
 
 
-def builds(tree):
-    check = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/rmr_rat.f", "-f", "rtl/rmr_macros_sim.f",
-         "--top-module", "rmr_rat"],
-        cwd=tree,
-        capture_output=True,
-        text=True,
-        check=False,
-    )
-    return check.returncode == 0
-
-
 def judge(root, work, row, timeout, build_jobs):
     tree = work / row["id"] / "src"
     copy_tree(root, tree)
     problem = apply(tree, row)
     if problem:
         return "no verdict", problem
-    if not builds(tree):
-        return "no verdict", "does not build"
+    # A mutant that does not build leaves its test without a binary, which is no kill.
     label = row["test"]
     status, reason = run_tests(tree, work / row["id"] / "build", [label], timeout, build_jobs)[label]
     if status == "PASS":
@@ -514,6 +501,25 @@ def run(args):
     return 1 if unexplained or contradicted else 0
 
 
+# A row whose line is gone from the RTL leaves the table, so this lists such rows.
+def check(args):
+    root = Path(args.root).resolve()
+    gone = 0
+    for row in read_table(root / args.table):
+        path = root / row["file"]
+        lines = path.read_text(encoding="utf-8").splitlines() if path.is_file() else []
+        found = [i + 1 for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if not found:
+            gone += 1
+            print(f"{row['id']}  {row['file']}:{row['line']}  line gone")
+        elif row["line"] not in found:
+            nearest = min(found, key=lambda number: abs(number - row["line"]))
+            print(f"{row['id']}  {row['file']}:{row['line']}  moved to line {nearest}"
+                  + (f" (the text is on {len(found)} lines)" if len(found) > 1 else ""))
+    print(f"{gone} rows whose line is gone")
+    return 1 if gone else 0
+
+
 def proved_equal(path):
     rows = set()
     if path.is_file():
@@ -545,7 +551,10 @@ def main():
     run_parser.add_argument("--skip-listed", action="store_true",
                             help="leave out the rows that the --equivalent list proves equal or waives")
     run_parser.add_argument("--words", default="killed,survived", help="what a failing and a passing test are called")
+    commands.add_parser("check", help="list the rows whose line is gone or has moved")
     args = parser.parse_args()
+    if args.command == "check":
+        return check(args)
     return draw(args) if args.command == "draw" else run(args)
 
 
