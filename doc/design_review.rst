@@ -17,8 +17,10 @@ the same way before it was built (BY rows). The change that renames a
 declined share in the cycle its group completes, counts buffer entries by
 root and trims entries without a bypass share on ``committed`` alone was
 reviewed the same way from the requirements, the interface specification
-and the plan (DC rows; DC-1 was found while the plan was written). The
-table keeps each finding with
+and the plan (DC rows; DC-1 was found while the plan was written). The lean
+sharing datapath (root ports, no pre-decline and no hints) was reviewed the
+same way from the requirements, the architecture and the interface
+specification (LS rows). The table keeps each finding with
 its fix and the test or run that covers it. A finding whose part is not
 built in this release names the test that the test plan holds for it.
 
@@ -342,10 +344,17 @@ built in this release names the test that the test plan holds for it.
        is counted.
      - ``byp_declined`` and ``decline_saturated`` counts of the harness runs
    * - BY-10
-     - Ten-bit sequence rows alias for entries older than 1,024 rows.
+     - Ten-bit sequence rows alias for entries older than 1,024 rows, so an
+       old distance-table entry trains a false short distance. The barrier
+       register aliases the same way and, once about 1,024 rows old, blocks
+       short distances until the next dropped store.
      - bypass count
-     - None. A false distance is caught by validation.
-     - none
+     - An age sweep reads the table through idle ports and clears entries
+       two 64-row granules behind the latest request, or all entries after
+       a lap without requests, which keeps every entry under 898 rows old.
+       A request R rows past the barrier retires it, as do two laps
+       without requests.
+     - predictor unit testbench (``wrap`` and ``barrier_age`` cases)
    * - DC-1
      - A declined share takes a spare register placed after the group's
        ordinary allocations. A walk or restore to a branch between the
@@ -408,3 +417,68 @@ built in this release names the test that the test plan holds for it.
      - area
      - R1 reads it on the rs1 and rs2 ports only.
      - ``make synth``
+   * - LS-1
+     - A store of the group whose data register slot 0 allocates is the
+       producer of a bypass, and a move of the group reads the same
+       register. The load's root and slot 0's root name one register that
+       the group allocates, the duplicate compare skipped allocated ports,
+       and two entries were taken for one register.
+     - data corruption
+     - R2 compares the early registers of all ports, allocated ones
+       included, and the later port joins the lower one, so one entry takes
+       both. The interface specification names the case.
+     - directed test ``review_ls1_store_data_allocated``, and the buffer
+       assertions ``a_ports_distinct`` and ``a_unique_tags`` in every
+       directed and harness run
+   * - LS-2
+     - ``moves.S`` loses the shares of roots past K and of roots that name
+       a lower root's register, which the K table did not count.
+     - move target
+     - Roots that meet on one register join instead of being declined,
+       because declining them lost moves of ``move_calls.c`` in the
+       harness. K stays 4, and the built RTL's figures are recorded in the
+       known issues.
+     - ``replay_moves``, ``movelim_replay_moves``
+   * - LS-3
+     - The estimate leaves about 2,890 µm² over the 2,660 µm² allowance,
+       and the plan named no cut for it. The allowance was written two ways.
+     - area target
+     - The miss is listed in the known issues against the requirement's
+       figure. The allowance is written as 2,660 µm² throughout.
+     - ``make synth``
+   * - LS-4
+     - The walk's read-ahead cycle held the next-row choice, the log read,
+       the pairwise compares, the numbering and the port register select in
+       series, about 24 levels.
+     - timing
+     - Only the compare bits are registered beside the row. Numbering and
+       the port registers are formed in the walk cycle.
+     - ``make synth`` (group ``recovery_walk``)
+   * - LS-5
+     - A bypass port at an entry with no headroom has count 1 and accepted
+       0, and the plan set the bypass bit from the count.
+     - throughput
+     - The bit is set when the accepted count is nonzero.
+     - directed test ``review_ls5_bypass_declined_at_limit`` and the sharing
+       buffer unit testbench
+   * - LS-6
+     - A bypass of p0 cannot be known in R1, so R1 may number its root,
+       and a model that gives it none numbers later roots one lower.
+     - specification fault
+     - The numbering of a p0 bypass and of the moves that read it is left
+       free, like that of a producer that leaves flight.
+     - directed test ``review_ls6_p0_bypass_numbering``, whose model accepts
+       either numbering
+   * - LS-7
+     - The K table's text said "numbered K or later" for counts of roots
+       numbered above K.
+     - documentation
+     - The text says "above K".
+     - none needed
+   * - LS-8
+     - In the formal build K equals W, so no group can exceed the ports and
+       the proofs never reach the port limit or the bound per walked row.
+     - verification gap
+     - The formal build has one share port.
+     - directed test ``review_ls8_one_port`` and the formal build's directed
+       and harness tests; the proofs are run with the formal environment

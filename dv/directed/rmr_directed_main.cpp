@@ -38,6 +38,7 @@ bool build_config(const std::string& name, rmr::Config& cfg) {
     cfg.rob_rows = 4;
     cfg.snapshots = 2;
     cfg.share_entries = 4;
+    cfg.share_ports = 1;
     cfg.movelim = true;
     cfg.membyp = true;
     return true;
@@ -90,6 +91,7 @@ int main(int argc, char** argv) {
   rmr::add_share_tests(tests);
   rmr::add_bypass_tests(tests);
   rmr::add_decline_tests(tests);
+  rmr::add_port_tests(tests);
   if (list) {
     for (const rmr::TestCase& t : tests) std::printf("%s\n", t.name);
     return 0;
