@@ -176,14 +176,6 @@ module rmr_rename_pipe
 
   typedef struct packed {share_slot_t [W-1:0] slot;} stage_share_t;
 
-  // Port fields, counted in R2 from the registered slots to keep the adders out of R1
-  typedef struct packed {
-    logic [W-1:0]         first;    // slot of the root's first share
-    logic [CountBits-1:0] count;
-    logic [CountBits-1:0] capture;  // shares at or before the snapshot's branch
-    logic                 bypass;   // the bypassed load is a share of the root
-  } share_port_t;
-
   // Bypass state, registered only in builds with memory bypass
   typedef struct packed {
     logic                elim;         // the load takes the value register
@@ -447,112 +439,25 @@ module rmr_rename_pipe
     end
   end
 
-  if (Cfg.MovElim) begin : gen_move_state
-    // A move whose root is the load is marked on the way into R2, and the slot
-    // of its root decoded, which keeps the compares off R2's share requests.
-    stage_move_t r1_move_on_load;
-
-    always_comb begin
-      r1_move_on_load = r1_move;
-      for (int i = 0; i < W; i++) begin
-        logic                link;
-        logic                last;
-        logic [SlotBits-1:0] slot;
-        link = r1_move.slot[i].source ? r1_result.slot[i].operand[1].link
-                                      : r1_result.slot[i].operand[0].link;
-        last = r1_move.slot[i].source ? r1_result.slot[i].operand[1].last
-                                      : r1_result.slot[i].operand[0].last;
-        slot = r1_move.slot[i].source ? r1_result.slot[i].operand[1].slot
-                                      : r1_result.slot[i].operand[0].slot;
-        r1_move_on_load.slot[i].on_load = link & (slot == r1_byp.slot);
-        for (int k = 0; k < W; k++) begin
-          r1_move_on_load.slot[i].root_pick[k] = link & (slot == SlotBits'(k));
-          r1_move_on_load.slot[i].last_pick[k] = ~link & last & (slot == SlotBits'(k));
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (r1_advance) begin
-        r2_move_q <= r1_move_on_load;
-      end
-    end
-  end else begin : gen_no_move_state
-    assign r2_move_q = '0;
-
-    logic unused_move;
-    assign unused_move = ^r1_move;
-  end
-
-  // The value register of the bypass is one AND-OR over every source in
-  // R2, with the selects decoded before the register.
-  stage_byp_t r1_byp_picked;
-
-  always_comb begin
-    logic value_alloc_any;
-    value_alloc_any = 1'b0;
-    for (int k = 0; k < W; k++) begin
-      if (r1_byp.value.slot == SlotBits'(k)) begin
-        value_alloc_any = r1_result.slot[k].alloc_int | r1_result.slot[k].alloc_fp;
-      end
-    end
-    r1_byp_picked = r1_byp;
-    for (int k = 0; k < W; k++) begin
-      r1_byp_picked.pick_last[k] = ~r1_byp.value.link & r1_byp.value.last
-                                 & (r1_byp.value.slot == SlotBits'(k));
-      r1_byp_picked.pick_stored[k] = ~r1_byp.value.link & r1_byp.last_value
-                                   & (r1_byp.value.slot == SlotBits'(k));
-      r1_byp_picked.pick_slot[k] = r1_byp.value.link & value_alloc_any
-                                 & (r1_byp.value.slot == SlotBits'(k));
-    end
-    r1_byp_picked.pick_map = ~r1_byp.value.link & ~r1_byp.value.last & ~r1_byp.last_value;
-  end
-
-  assign r2_byp_next = r1_advance ? r1_byp_picked : r2_byp_q;
-
-  if (Cfg.MemByp) begin : gen_byp_state
-    always_ff @(posedge clk_i) begin
-      if (r1_advance) begin
-        r2_byp_q <= r1_byp_picked;
-      end
-    end
-  end else begin : gen_no_byp_state
-    assign r2_byp_q = '0;
-
-    logic unused_byp;
-    assign unused_byp = ^r1_byp_picked;
-  end
-
-  // SHARE PORTS OF R2
-  if (Sharing) begin : gen_share_state
-    always_ff @(posedge clk_i) begin
-      if (r1_advance) begin
-        r2_share_q <= r1_share;
-      end
-    end
-  end else begin : gen_no_share_state
-    assign r2_share_q = '0;
-
-    logic unused_share;
-    assign unused_share = ^r1_share;
-  end
-
-  // PORT FIELDS
-  share_port_t [K-1:0] r2_port;
-
-  always_comb begin
-    for (int p = 0; p < K; p++) begin
-      r2_port[p] = '0;
-      for (int i = 0; i < W; i++) begin
-        if (r2_share_q.slot[i].port[p]) begin
-          r2_port[p].first[i] = r2_share_q.slot[i].first;
-          r2_port[p].count    = r2_port[p].count + 1'b1;
-          r2_port[p].capture  = r2_port[p].capture + CountBits'(SlotBits'(i) <= r2_q.snap_slot);
-          r2_port[p].bypass |= r2_share_q.slot[i].bypass;
-        end
-      end
-    end
-  end
+  // MOVE, BYPASS AND SHARE STATE OF R2
+  rmr_rename_r2_state #(
+      .Cfg          (Cfg),
+      .stage_group_t(stage_group_t),
+      .stage_move_t (stage_move_t),
+      .stage_byp_t  (stage_byp_t),
+      .stage_share_t(stage_share_t)
+  ) u_r2_state (
+      .clk_i        (clk_i),
+      .r1_advance_i (r1_advance),
+      .r1_result_i  (r1_result),
+      .r1_move_i    (r1_move),
+      .r1_byp_i     (r1_byp),
+      .r1_share_i   (r1_share),
+      .r2_move_o    (r2_move_q),
+      .r2_byp_o     (r2_byp_q),
+      .r2_byp_next_o(r2_byp_next),
+      .r2_share_o   (r2_share_q)
+  );
 
   // SHARE OFFERS
   // A bypass whose producer left flight is no offer, and neither is a move
@@ -595,212 +500,49 @@ module rmr_rename_pipe
     end
   end
 
-  // Each port takes its register from the root of its first share, in one
-  // AND-OR over the map value, the last group's registers, the early
-  // allocations of the group and the bypass value, with selects made from
-  // registered bits alone. The registers of the ports are compared pairwise,
-  // and a port that names the register of a lower port is not offered, so no
-  // two ports meet on one entry. The names are early ones, which a decline
-  // never changes for a register from the map, and which are distinct for
-  // new registers.
-  logic [K-1:0] port_live;  // some share of the port is offered
-  logic [K-1:0][K-1:0] port_meets;  // [p][q]: names the register of the lower live port q
-  logic [K-1:0][K-1:0] joins;  // [p][q]: port p joins port q, the lowest it meets
-  logic [K-1:0] joined;
-  logic [K-1:0][CountBits-1:0] offset;  // ranks of its target below the port's own
-  logic [K-1:0][W-1:0] own_capture;  // thermometer of the port's own capture count
   logic [W-1:0] value_share;  // the bypassed load or a move through it
-  logic [W-1:0][PregBits-1:0] source_map;  // map value of a move's source
-  logic [K-1:0][W-1:0] pick_map;
-  logic [K-1:0][W-1:0] pick_last;
-  logic [K-1:0][W-1:0] pick_slot;
-  logic [K-1:0] pick_value;
-
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      value_share[i] = byp_here[i] | through[i];
-      source_map[i] = r2_move_q.slot[i].source ? r2_q.slot[i].operand[1].map_preg
-                                               : r2_q.slot[i].operand[0].map_preg;
-    end
-    for (int p = 0; p < K; p++) begin
-      pick_map[p]    = '0;
-      pick_last[p]   = '0;
-      pick_slot[p]   = '0;
-      pick_value[p]  = 1'b0;
-      port_live[p]   = (r2_port[p].first & share_made) != '0;
-      share_fp_o[p]  = 1'b0;
-      share_new_o[p] = 1'b0;
-      for (int i = 0; i < W; i++) begin
-        if (r2_port[p].first[i]) begin
-          pick_value[p] |= value_share[i];
-          pick_slot[p] |= value_share[i] ? r2_byp_q.pick_slot : r2_move_q.slot[i].root_pick;
-          pick_last[p] |= value_share[i] ? '0 : r2_move_q.slot[i].last_pick;
-          pick_map[p][i] = ~value_share[i] & (r2_move_q.slot[i].root_pick == '0)
-                         & (r2_move_q.slot[i].last_pick == '0);
-          share_fp_o[p] |= r2_q.slot[i].rd_fp;
-          share_new_o[p] |= share_slot_new[i];
-        end
-      end
-    end
-  end
-
-  // The final register comes after the declines, and only a new entry's tag
-  // takes it, straight from the slot that allocates the register.
-  always_comb begin
-    for (int p = 0; p < K; p++) begin
-      share_tag_o[p] = '0;
-      for (int k = 0; k < W; k++) begin
-        share_tag_o[p] |= alloc_final[k] & {PregBits{pick_slot[p][k]}};
-      end
-    end
-  end
-
-  // A register that the group allocates never matches an entry, so the
-  // match takes no name from the list window. Two such ports meet exactly
-  // when they pick the same slot, which compares registered bits.
-  always_comb begin
-    for (int p = 0; p < K; p++) begin
-      share_preg_o[p] = value_outside & {PregBits{pick_value[p] & ~share_new_o[p]}};
-      for (int i = 0; i < W; i++) begin
-        share_preg_o[p] |= (source_map[i] & {PregBits{pick_map[p][i]}})
-                         | (last_preg_q[i] & {PregBits{pick_last[p][i]}});
-      end
-    end
-  end
-
-  // Ports that meet on one register
-  // A port that names the register of a lower live port joins the lowest
-  // such port, and its shares rank after those of the ports below it that
-  // go to the same target. The buffer sees one port per register, whose
-  // snapshot and bypass ranks are masks over the joined order.
-  always_comb begin
-    for (int p = 0; p < K; p++) begin
-      for (int r = 0; r < W; r++) begin
-        own_capture[p][r] = 32'(r) < 32'(r2_port[p].capture);
-      end
-      port_meets[p] = '0;
-      joins[p]      = '0;
-      for (int q = 0; q < p; q++) begin
-        port_meets[p][q] = port_live[q] && share_fp_o[q] == share_fp_o[p]
-                        && share_new_o[q] == share_new_o[p]
-                        && (share_new_o[p] ? pick_slot[q] == pick_slot[p]
-                                           : share_preg_o[q] == share_preg_o[p]);
-        joins[p][q] = port_meets[p][q] && (port_meets[p] & ((1 << q) - 1)) == '0;
-      end
-      joined[p] = port_live[p] && port_meets[p] != '0;
-    end
-    for (int p = 0; p < K; p++) begin
-      offset[p] = '0;
-      for (int q = 0; q < p; q++) begin
-        if (joins[p][q]) begin
-          offset[p] = r2_port[q].count;
-          for (int m = q + 1; m < p; m++) begin
-            if (joins[m][q]) offset[p] = offset[p] + r2_port[m].count;
-          end
-        end
-      end
-    end
-    for (int t = 0; t < K; t++) begin
-      share_valid_o[t]   = port_live[t];
-      share_joined_o[t]  = joined[t];
-      share_count_o[t]   = r2_port[t].count;
-      share_capture_o[t] = own_capture[t];
-      share_bypass_o[t]  = W'(r2_port[t].bypass);
-      for (int p = t + 1; p < K; p++) begin
-        if (joins[p][t]) begin
-          share_count_o[t] = share_count_o[t] + r2_port[p].count;
-          share_capture_o[t] |= own_capture[p] << offset[p];
-          share_bypass_o[t] |= W'(r2_port[p].bypass) << offset[p];
-        end
-      end
-      share_capture_o[t] &= {W{share_valid_o[t] & ~joined[t]}};
-      share_bypass_o[t] &= {W{share_valid_o[t] & ~joined[t]}};
-    end
-  end
-
-  // DECLINES
-  // A slot is declined when its port does not accept its rank, which no
-  // port that was not offered does.
   logic [W-1:0] declined_buffer;
   logic [W-1:0] declined_saturated;
   logic [W-1:0] declined_full;
   logic [W-1:0] accepted;
   logic [W-1:0] declined;  // renamed as ordinary µops in this cycle
 
-  // The rank of a share in the order of its target is its own rank shifted by the shares that
-  // come before its port there. Every shift is formed ahead from the registered counts, for each
-  // target and each set of ports in between that join it, so the compares of the ports only
-  // select one at the end.
-  localparam int unsigned Sets = 1 << K;
+  assign value_share = byp_here | through;
 
-  logic [K-1:0][Sets-1:0][CountBits-1:0] set_offset;  // [q][m]: count of q and of the ports in m
-  logic [K-1:0][K-1:0] joins_of;  // [q][r]: port r joins port q
-
-  always_comb begin
-    for (int q = 0; q < K; q++) begin
-      for (int m = 0; m < Sets; m++) begin
-        set_offset[q][m] = r2_port[q].count;
-        for (int r = 0; r < K; r++) begin
-          if (m[r]) set_offset[q][m] = set_offset[q][m] + r2_port[r].count;
-        end
-      end
-      for (int r = 0; r < K; r++) begin
-        joins_of[q][r] = joins[r][q];
-      end
-    end
-  end
-
-  logic [K-1:0][K-1:0][Sets-1:0] picked;  // [p][q][m]: port p joins q over the set m between
-  logic [W-1:0][K-1:0][Sets-1:0] set_hit;  // [i][q][m]: target q accepts slot i so shifted
-  logic [W-1:0][K-1:0]           own_hit;  // [i][p]: port p accepts slot i's own rank
-
-  always_comb begin
-    for (int p = 0; p < K; p++) begin
-      for (int q = 0; q < K; q++) begin
-        logic [K-1:0] between;
-        between = '0;
-        for (int r = 0; r < K; r++) between[r] = r > q && r < p;
-        for (int m = 0; m < Sets; m++) begin
-          picked[p][q][m] = q < p && (K'(m) & ~between) == '0 && joins[p][q]
-                         && (joins_of[q] & between) == K'(m);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      for (int q = 0; q < K; q++) begin
-        own_hit[i][q] = (share_accept_i[q] & r2_share_q.slot[i].rank) != '0;
-        for (int m = 0; m < Sets; m++) begin
-          set_hit[i][q][m] = (share_accept_i[q] & (r2_share_q.slot[i].rank << set_offset[q][m]))
-                           != '0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      logic kept;
-      logic full;
-      kept = 1'b0;
-      full = 1'b0;
-      for (int p = 0; p < K; p++) begin
-        kept |= r2_share_q.slot[i].port[p] & ~joined[p] & own_hit[i][p];
-        full |= r2_share_q.slot[i].port[p] & ~joined[p] & share_full_i[p];
-        for (int q = 0; q < K; q++) begin
-          for (int m = 0; m < Sets; m++) begin
-            kept |= r2_share_q.slot[i].port[p] & picked[p][q][m] & set_hit[i][q][m];
-            full |= r2_share_q.slot[i].port[p] & picked[p][q][m] & share_full_i[q];
-          end
-        end
-      end
-      declined_buffer[i]    = Sharing & share_made[i] & ~kept;
-      declined_full[i]      = declined_buffer[i] & full;
-      declined_saturated[i] = declined_buffer[i] & ~full;
-    end
-  end
+  rmr_rename_share_ports #(
+      .Cfg          (Cfg),
+      .stage_group_t(stage_group_t),
+      .stage_move_t (stage_move_t),
+      .stage_byp_t  (stage_byp_t),
+      .stage_share_t(stage_share_t)
+  ) u_share_ports (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .group_i             (r2_q),
+      .move_i              (r2_move_q),
+      .byp_i               (r2_byp_q),
+      .share_i             (r2_share_q),
+      .share_made_i        (share_made),
+      .share_slot_new_i    (share_slot_new),
+      .value_share_i       (value_share),
+      .value_outside_i     (value_outside),
+      .last_preg_i         (last_preg_q),
+      .alloc_final_i       (alloc_final),
+      .share_valid_o       (share_valid_o),
+      .share_joined_o      (share_joined_o),
+      .share_fp_o          (share_fp_o),
+      .share_preg_o        (share_preg_o),
+      .share_new_o         (share_new_o),
+      .share_tag_o         (share_tag_o),
+      .share_count_o       (share_count_o),
+      .share_capture_o     (share_capture_o),
+      .share_bypass_o      (share_bypass_o),
+      .share_accept_i      (share_accept_i),
+      .share_full_i        (share_full_i),
+      .declined_buffer_o   (declined_buffer),
+      .declined_full_o     (declined_full),
+      .declined_saturated_o(declined_saturated)
+  );
 
   assign declined      = declined_buffer | flight_declined;
   assign accepted      = share_made & ~declined_buffer;
@@ -1189,56 +931,6 @@ module rmr_rename_pipe
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       r2_valid_q && (byp_here & declined) != '0 |-> (through & ~declined) == '0)
     else $error("move through a declined bypass kept");
-
-    // The applied shares of a port, with the ports that join it, equal the
-    // offers that are not declined.
-    logic [K-1:0][W-1:0] port_slots;
-
-    always_comb begin
-      for (int t = 0; t < K; t++) begin
-        for (int i = 0; i < W; i++) begin
-          port_slots[t][i] = r2_share_q.slot[i].port[t];
-          for (int p = t + 1; p < K; p++) begin
-            port_slots[t][i] |= joins[p][t] & r2_share_q.slot[i].port[p];
-          end
-        end
-      end
-    end
-
-    for (genvar p = 0; p < K; p++) begin : gen_share_port
-      a_share_not_p0 :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        share_valid_o[p] |-> share_fp_o[p]
-                             || (share_new_o[p] ? share_tag_o[p] : share_preg_o[p]) != '0)
-      else $error("share of p0 offered");
-
-      a_port_count :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) share_valid_o[p] && !joined[p] |-> $countones(
-          share_made & port_slots[p]
-      ) == 32'(share_count_o[p]) && $onehot(
-          r2_port[p].first & share_made
-      ))
-      else $error("port %0d offers a count other than its shares", p);
-
-      a_port_accepted :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) share_valid_o[p] && !joined[p] |-> $countones(
-          accepted & port_slots[p]
-      ) == $countones(
-          share_accept_i[p] & W'((1 << share_count_o[p]) - 1)
-      ))
-      else $error("applied shares of port %0d differ from the offers not declined", p);
-
-      a_port_unoffered_declined :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !share_valid_o[p] && !joined[p] |-> (accepted & port_slots[p]) == '0)
-      else $error("share of port %0d kept without an offer", p);
-
-      a_port_joins_offered :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) joined[p] |-> $onehot(
-          joins[p]
-      ) && (share_valid_o & joins[p]) != '0)
-      else $error("port %0d joins no offered port", p);
-    end
 
     for (genvar i = 0; i < W; i++) begin : gen_share_slot
       a_share_has_port :

@@ -15,6 +15,8 @@ rtl/rmr_rename_r1.sv
 rtl/rmr_rename_r2.sv
 rtl/rmr_rename_dispatch.sv
 rtl/rmr_rename_events.sv
+rtl/rmr_rename_share_ports.sv
+rtl/rmr_rename_r2_state.sv
 rtl/rmr_rename_pipe.sv
 rtl/rmr_rat.sv
 rtl/macros/fakeram_64x20.sv
