@@ -425,11 +425,22 @@ module rmr_rename_pipe
 
   assign r2_valid_d = ~kill_i & (r1_advance | (r2_valid_q & ~r2_complete));
 
+  // The base pop counts steer the free lists, so they are reset like the valid bit. The rest of
+  // the register holds data that every reader qualifies by the valid bit or the completion.
+  logic [CountBits-1:0] r2_int_pops_q;
+  logic [CountBits-1:0] r2_fp_pops_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r2_valid_q <= 1'b0;
+      r2_valid_q    <= 1'b0;
+      r2_int_pops_q <= '0;
+      r2_fp_pops_q  <= '0;
     end else begin
       r2_valid_q <= r2_valid_d;
+      if (r1_advance) begin
+        r2_int_pops_q <= r1_result.int_pops;
+        r2_fp_pops_q  <= r1_result.fp_pops;
+      end
     end
   end
 
@@ -438,6 +449,9 @@ module rmr_rename_pipe
       r2_q <= r1_result;
     end
   end
+
+  logic unused_pops;
+  assign unused_pops = ^{r2_q.int_pops, r2_q.fp_pops};
 
   // MOVE, BYPASS AND SHARE STATE OF R2
   rmr_rename_r2_state #(
@@ -619,8 +633,8 @@ module rmr_rename_pipe
   end
 
   assign pop_o           = r2_complete;
-  assign int_pops_o      = r2_q.int_pops;
-  assign fp_pops_o       = r2_q.fp_pops;
+  assign int_pops_o      = r2_int_pops_q;
+  assign fp_pops_o       = r2_fp_pops_q;
   assign int_pop_extra_o = count_ones(declined & ~fp_slot);
   assign fp_pop_extra_o  = count_ones(declined & fp_slot);
 
