@@ -299,8 +299,12 @@ def draw(args):
     if len(drawn) < args.count:
         print(f"only {len(drawn)} lines could be drawn", file=sys.stderr)
 
-    # Rows that left the table keep their ids, so numbering goes on from the highest one.
-    last_id = max((int(row["id"].lstrip("M")) for row in table), default=0)
+    # Rows that left the table keep their ids, which the notes above the table still name, so
+    # numbering goes on from the highest id in the file.
+    text = table_path.read_text(encoding="utf-8") if table_path.is_file() else ""
+    prefix = table[0]["id"][0] if table else "M"
+    named = [int(number) for number in re.findall(rf"\b{prefix}(\d+)\b", text)]
+    last_id = max(named + [int(row["id"][1:]) for row in table], default=0)
     new_rows = []
     for entry in drawn:
         file_name, number = tuple_of(entry)
