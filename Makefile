@@ -7,7 +7,8 @@ OUT          ?= build
 PYTHON       ?= python3
 NPROC        := $(shell nproc)
 TEST_TIMEOUT ?= 300
-BUILD_TIMEOUT ?= 600
+# A build of the whole design took over ten minutes on a loaded machine in CI
+BUILD_TIMEOUT ?= 1800
 UNIT_SEEDS   ?= 1
 ONLY         ?=
 
@@ -277,7 +278,9 @@ COV_BUILDS := default plain
 # took 24 CPU minutes, and at these levels 4, with the same run times of the directed tests.
 COV_BUILD_TIMEOUT ?= 2400
 COV_CXX_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-COV_FLAGS  = --cc --exe --build -j $(NPROC) --output-groups 12 -O2 --assert --coverage-line \
+# make lint judges the warnings, so a warning that a full build adds, such as UNOPTFLAT on a
+# loop that only the flattened model shows, does not stop the measurement.
+COV_FLAGS  = --cc --exe --build -j $(NPROC) --output-groups 12 -O2 --assert --coverage-line -Wno-fatal \
   --x-assign unique --x-initial unique -f dv/tb/rmr_tb.f --top-module rmr_tb_top -GBuild=$(BUILD_$*) \
   --Mdir $(@D) -MAKEFLAGS "$(COV_CXX_OPT)"
 COV_CFLAGS = $(filter-out -O2,$(TB_CFLAGS))
@@ -322,12 +325,14 @@ mutants-ci:
 
 # The RTL of the work tree against that of an earlier revision, for a change that must keep
 # the behaviour, such as moving logic into a module of its own
+# against that of EQUIV_GATE_REV, or of the work tree when it is empty
 EQUIV_REV ?= HEAD
+EQUIV_GATE_REV ?=
 EQUIV_REV_BUILDS ?= default plain movelim membyp formal
 
 equiv-revision: | tool-eqy tool-yosys
-	$(PYTHON) dv/formal/revision/equiv_revision.py --out $(OUT) --rev $(EQUIV_REV) --builds "$(EQUIV_REV_BUILDS)" \
-	  --jobs $(NPROC)
+	$(PYTHON) dv/formal/revision/equiv_revision.py --out $(OUT) --rev $(EQUIV_REV) --gate-rev "$(EQUIV_GATE_REV)" \
+	  --builds "$(EQUIV_REV_BUILDS)" --jobs $(NPROC)
 
 mutants-equiv: | tool-eqy tool-yosys
 	$(PYTHON) dv/formal/mutants/equiv.py --out $(OUT) --jobs $(NPROC)
