@@ -19,23 +19,31 @@ def load_equiv(root):
     return module
 
 
-# The earlier RTL comes from git, the later one from the work tree.
-def prepare(root, revision, work):
-    if work.exists():
-        shutil.rmtree(work)
-    (work / "gold").mkdir(parents=True)
-    archive = work / "gold.tar"
+def extract(root, revision, folder):
+    folder.mkdir(parents=True)
+    archive = folder.with_suffix(".tar")
     with open(archive, "wb") as handle:
         subprocess.run(["git", "-C", str(root), "archive", revision, "rtl"], stdout=handle, check=True)
     with tarfile.open(archive) as tar:
-        tar.extractall(work / "gold")
-    shutil.copytree(root / "rtl", work / "gate" / "rtl")
+        tar.extractall(folder)
+
+
+# The earlier RTL comes from git, the later one from git or the work tree.
+def prepare(root, revision, gate_revision, work):
+    if work.exists():
+        shutil.rmtree(work)
+    extract(root, revision, work / "gold")
+    if gate_revision:
+        extract(root, gate_revision, work / "gate")
+    else:
+        shutil.copytree(root / "rtl", work / "gate" / "rtl")
     return {"gold": work / "gold", "gate": work / "gate"}
 
 
 def main():
     parser = argparse.ArgumentParser(description="Prove the RTL of the work tree equal to that of an earlier revision.")
     parser.add_argument("--rev", required=True, help="git revision of the earlier RTL")
+    parser.add_argument("--gate-rev", default="", help="git revision of the later RTL, the work tree by default")
     parser.add_argument("--template", default=str(HERE / "rename_pipe.eqy"))
     parser.add_argument("--builds", default="default plain movelim membyp formal")
     parser.add_argument("--root", default=".")
@@ -47,7 +55,7 @@ def main():
     root = Path(args.root).resolve()
     equiv = load_equiv(root)
     work = Path(args.out).resolve() / "equiv_revision"
-    trees = prepare(root, args.rev, work)
+    trees = prepare(root, args.rev, args.gate_rev, work)
     for tree in trees.values():
         equiv.rewrite_onehot(tree)
 
