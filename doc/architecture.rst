@@ -68,6 +68,13 @@ Units
      - nothing
      - R2 register select: every allocation's register for each count of
        declines below it, picked late by the declines
+   * - ``rmr_rename_r2_state``
+     - R2 move, bypass and share state
+     - root and value selects decoded on the way into R2
+   * - ``rmr_rename_share_ports``
+     - nothing
+     - port fields and registers, ports that meet on one register, the
+       buffer's answers turned into declines
    * - ``rmr_rename_dispatch``
      - dispatch register
      - dispatch response of a completed group, hold while dispatch stalls

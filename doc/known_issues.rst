@@ -28,20 +28,21 @@ Checks not built or outside CI
 - ``make mutants-equiv`` was not run again after the formal build gained
   memory bypass, so its results for M03, M06, M28 and M31 in that build
   are of the earlier configuration.
-- ``make coverage`` runs outside CI. It measures the default and plain
-  builds only. Left unreached in both are the arm of the free list's
-  pointer distance for two pointers on the same lap (two points), and in
-  the default build one branch of the bypass's load age and the lines of
-  ``log_mem`` in R1. Verilator counts none of that function's lines,
-  although the line that calls it runs in every cycle.
-- The plain build's coverage figure rests on 22 listed exclusions, mostly
-  logic of the features that build leaves out. Without them it is 94.6%
-  of lines and 86.9% of branches (``make coverage``).
-
-- ``make pnr``, ``make equiv``, ``make gates``, ``make formal`` and
-  ``make coverage`` were not run on the RTL with root share ports, so the
-  layout, equivalence, gate-level, proof and coverage figures of the README
-  are of the RTL before it.
+- ``make coverage`` measures the default and plain builds only. Left
+  unreached are the arm of the free list's pointer distance for two
+  pointers on the same lap in both builds, and in the default build one
+  branch of the bypass's load age, the three branches of the rename log's
+  memory-kind function, and the lines of ``log_mem`` in R1. Verilator
+  counts the lines of ``log_mem`` as never run although the line that
+  calls it runs in every cycle, and the memory-kind branches were not
+  looked into.
+- The plain build's coverage figure rests on 23 listed exclusions, most of
+  them logic of the features that build leaves out, the share ports whole
+  among them. Without them it is 95.3% of lines and 86.1% of branches
+  (``make coverage``).
+- ``make pnr``, ``make equiv``, ``make gates`` and ``make formal`` were not
+  run on the RTL with root share ports, so the layout, equivalence,
+  gate-level and proof figures of the README are of the RTL before it.
 
 Targets missed
 --------------
@@ -123,11 +124,6 @@ Failing tests
 Weaknesses
 ----------
 
-- In a four-state simulation of the RTL with unknown values on idle data
-  inputs, the pipeline's assertion ``a_control_known`` fires: the map write
-  valids and the pop counts go unknown. The tests drive known values, and
-  the synthesized netlist started from unknown state keeps every control
-  output known (``make gates``), so only the assertion sees it.
 - Bypass weakness found by the review of its plan: a reload of a
   loop-invariant value chains every bypass onto one register, which
   saturates, and the buffer declines each such bypass at the limit (design
@@ -163,23 +159,30 @@ Weaknesses
 - A zombie that is never released is not caught by the drain checks,
   because a drain waits for the last zombie as the specification states.
   The free-list checks of the harness at the end of each run would see it.
-- Mutants cover the predictor (three rows in CI, M37 waived because it
-  edits only the text of an elaboration check), the training request of
-  commit, the commit side, trim and zombie release of the sharing buffer,
-  the share walk of recovery, and with M51, M52, M54 and M55 the share
-  offers of the rename pipeline, its R2 assignment and the bypass unit. The
-  bypass paths of the pipeline itself (value pointers, flight test and
-  lookup) and the root ports hold no row yet.
-- ``.ci/run`` runs 30 of the mutant rows. M39 to M50, drawn
-  from the sharing buffer, commit's training request and recovery's share
-  walk, are killed by their unit testbenches in ``make mutants`` but left
-  out of CI: with them one run of ``.ci/run`` took 21 minutes, against the
-  aim of ten. Without them it takes about 14 minutes on this machine, most
-  of it in the mutant builds beside the tests.
-- The mutant rows were not run again on the root-port RTL. M53 and M56
-  left the table because their lines are gone, and the rows drawn from the
-  rename pipeline, R1, R2, the sharing buffer and recovery now sit in
-  changed code, so whether their tests still kill them is not known.
+- M63 survives. It makes two operands linked to different slots of a
+  group one root in R1's count of roots, and neither its first test
+  (``mixed_random.default.s1``) nor ``mixed_moves``, ``share_chains``
+  and the share-port tests that were tried kill it. It has no test of its
+  own and no proof yet. M67 is waived by reasoning only (see the mutants
+  table), not by a proof.
+- In the one timed run of ``.ci/run`` on this RTL, the builds of the
+  commit training testbench and of ``dv/unit/idle_unknown`` ran past the
+  build time-out of ten minutes on a machine shared with other jobs, so
+  two unit tests and the commit rows M44, M46 and M68 had no result there.
+  The time-out is now half an hour. M44, M46 and M68 were killed in a
+  rerun with it.
+- The one timed run of ``.ci/run`` on this RTL took 23 minutes on eight
+  cores shared with other jobs, with the coverage build stopped at a
+  Verilator warning (now passed over, since ``make lint`` judges warnings)
+  and without ``make formal-ci``, which this branch of the project did not
+  yet hold. Run apart on the same machine, ``make coverage`` took about
+  13 minutes on three jobs and ``make formal-ci`` 6.7 minutes, both in
+  lanes of their own, so a whole run is estimated at 25 to 30 minutes and
+  was not measured whole.
+- A full build of the block under Verilator warns of a combinational loop
+  (UNOPTFLAT) through R1's vectors of dropped loads and eliminated moves.
+  The elaboration check finds no loop and ``make lint`` does not warn. The
+  warning was not looked into further.
 - M32 and M33 now apply the same fault, because the mutant script finds a
   moved line by its text and both texts resolve to one reset line of the
   free list. The draw also keeps out only the recorded line numbers of
@@ -195,10 +198,6 @@ Weaknesses
   reference model. The harness's own checks pass it, because the
   load-store model validates every bypassed value and flushes on a
   difference.
-- ``rmr_rename_pipe.sv`` holds about 680 lines of logic before its
-  assertions, past the house limit of about 600, although the bypass, the
-  R2 assignment, the dispatch register and the events already sit in modules
-  of their own.
 - The model does not check the ``stall_*`` events or ``byp_mismatch``, and
   does not check the free and row counts during a recovery, where the
   specification leaves them open. Which moves are eliminated is taken from

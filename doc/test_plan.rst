@@ -78,6 +78,33 @@ Directed top-level tests
    * - ``mixed_random``
      - random mix of all of the above, three seeds on the plain build
 
+Unknown values on idle inputs
+-----------------------------
+
+The testbench ``dv/unit/idle_unknown`` runs the default and plain builds
+with legal traffic and drives unknown values on every data input that no
+valid bit qualifies in that cycle: the whole decode group while
+``decode_valid_i`` is low and the fields of its invalid slots, each resolve
+lane and the flush port while they are idle, and the commit fields from
+``count`` up. The groups repeat a loop of twelve groups of ALU µops, moves,
+zero idioms, branches, loads and stores, so the predictor learns distances
+and bypasses loads. The testbench resolves every dispatched branch before
+it commits, mispredicts about one branch in twenty, and flushes some
+bypassed loads as mismatches. Each test keeps its own record of the rows in
+flight from the dispatch responses, and squashes it as the interface
+specification states.
+
+- In every cycle after reset every handshake, event and status output is
+  known, and so are the control fields and operands of every dispatched
+  slot. The design's assertions stay on, ``a_control_known`` among them.
+- After the loop every architectural register is rewritten by a µop that is
+  no move, and the drain must leave 192 integer and 160 FP registers free
+  and the buffer empty.
+
+The simulator runs it in four states (``unit.idle_unknown.sim.s1``). Under
+Verilator (``unit.idle_unknown.vl.s1``) the unknown values become random
+ones, which checks the same traffic with random data on the idle inputs.
+
 Register invariants
 -------------------
 
@@ -343,8 +370,9 @@ Every other exclusion stands in ``dv/tests/coverage_exclusions.list``
 with its reason and the text of its first line, and ``make coverage``
 fails when that text has moved. They are arms of tests of ``MovElim``,
 ``MemByp`` and ``Sharing`` that the build never takes, logic of the
-features that the plain build leaves out, and functions without arguments
-that Verilator folds at elaboration. The summary of each build gives the
+features that the plain build leaves out (the share ports whole among it),
+and functions that Verilator folds at elaboration. ``make coverage-report``
+summarizes the data of the last run again after the list changes. The summary of each build gives the
 figure with and without them. The points not reached are listed per build
 in ``coverage/<build>/unreached.txt`` of the build folder.
 
@@ -356,13 +384,13 @@ in ``coverage/<build>/unreached.txt`` of the build folder.
      - Branches
      - Without the listed exclusions
    * - default
-     - 99.7% (2,093 of 2,099)
-     - 98.7% (619 of 627)
-     - 99.2%, 97.0%
+     - 99.7% (2,381 of 2,387)
+     - 98.0% (641 of 654)
+     - 99.5%, 96.7%
    * - plain
-     - 99.9% (1,136 of 1,137)
-     - 99.7% (329 of 330)
-     - 94.6%, 86.9%
+     - 99.9% (1,263 of 1,264)
+     - 99.7% (334 of 335)
+     - 95.3%, 86.1%
 
 These figures were measured by ``make coverage``.
 

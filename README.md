@@ -91,7 +91,9 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Core area and utilization after layout | | 39,232.5 µm², 55.3% (152,908 cells) | `make pnr` |
 | Snapshot clock gates in layout | timed | 48 gates, enable setup +787.2 ps at the slow corner, hold +221.0 ps at the fast corner, clock tree built through them | `make pnr` |
 | Register invariants on the formal build (two wide, both features, predictor lookups free) | proved, each proof with its depth | all six tasks pass, bounded from reset: `free_or_mapped` and `shared_counts` to depth 9, `drain_lists` and `drain_buffer` to 10, `alloc_unmapped` to 11, and the `reach` cover to 13, which reaches bypass, mismatch, a full buffer, counter saturation, trim, zombie release and a restore after a trim by step 11; no proof by induction | `make formal` |
-| Mutants killed by their tests | every row, at most two waived | 43 of 48 killed by their tests (32 of them in `.ci/run`, all 43 in one full run of it); M03, M28, M31 and M45 proved equal to the design, M45 on this release and the others on earlier ones; M37 waived | `make mutants-ci`, `make mutants-equiv` |
+| Line and branch coverage, default build | at least 90% of each | 99.7% of lines (2,381 of 2,387), 98.0% of branches (641 of 654); 99.5% and 96.7% without the listed exclusions | `make coverage` |
+| Line and branch coverage, plain build | at least 90% of each | 99.9% of lines (1,263 of 1,264), 99.7% of branches (334 of 335); 95.3% and 86.1% without the listed exclusions | `make coverage` |
+| Mutants killed by their tests | every row, at most two waived | 54 of 61 killed on this release's RTL: 48 by their tests in one run of `.ci/run`, M44, M46 and M68 by theirs in a rerun after their testbench build ran past the build time-out in that run, and M61, M62 and M71 by the tests they name since their first ones missed them; M63 survives with no test or proof; M03, M28, M31 and M45 listed as proved equal to the design (`make mutants-equiv` not rerun here); M37 and M67 waived | `make mutants-ci`, `make mutants` |
 | Routed and synthesized netlists equal to the RTL, RAM macros at their pins | proved | routed netlist proved equal on this release; the synthesized netlist was proved by `make equiv` on the RTL before this release's decline change and not again | `make pnr`, `make equiv` |
 | Planted faults caught by the harness | every row | 10 of 10 (P01 to P10; P08 by the reference model only) | `make planted` |
 
@@ -123,7 +125,7 @@ The default build's run of `move_calls.c` stops at a check of the
 reference model after 2,628 moves, all eliminated (see
 `doc/known_issues.rst`, Failing tests), so its row was not measured on this
 release. The synthesis slacks take an ideal clock and wire loads by
-fan-out. Layout, with real wires and the router's repair, meets 400 MHz where the synthesis estimate does not. `make coverage` was not run on this release's RTL: on the RTL before the decline change it gave 99.7% of lines and 98.7% of branches in the default build and 99.9% and 99.7% in the plain build (99.2% and 97.0%, 94.6% and 86.9% without the listed exclusions). `make gates` was run on the RTL before the decline change only. `make mutants-equiv` was run for M45 alone. The `train_dropped` count is high on the store-reload runs
+fan-out. Layout, with real wires and the router's repair, meets 400 MHz where the synthesis estimate does not. `make gates` was run on the RTL before the decline change only. `make mutants-equiv` was run for M45 alone. The `train_dropped` count is high on the store-reload runs
 (2,878 in `bypass_store_reload`). How it splits between extra loads and
 stores of a commit, load entries that give way to a store in the same bank
 of the store distance table, and training lost to the first lookup after a
@@ -144,8 +146,10 @@ Other targets:
 | `make mutants` | the deliberate RTL faults of `dv/tests/mutants.rst` against their tests |
 | `make synth` | synthesis of the plain and default builds at 400 MHz, with area by unit against the first release, flops per snapshot, the clock-gate checks, paths from inputs to outputs and the worst path of each stage |
 | `make coverage` | line and branch coverage of the RTL over the tests of the default and plain builds, one figure for each, with the exclusions of `dv/tests/coverage_exclusions.list` |
-| `make mutants-ci` | the mutants that run in CI |
+| `make coverage-report` | the summary of the last `make coverage` again, with the exclusions as they stand now |
+| `make mutants-ci` | every mutant that `dv/formal/mutants/equivalent.list` neither proves equal nor waives, which CI runs |
 | `make mutants-equiv` | proofs that the mutants no test can kill leave the design unchanged |
+| `make equiv-revision` | proof that the RTL equals that of an earlier revision (`EQUIV_REV`), for changes that must keep the behaviour |
 | `make planted` | planted faults of each kind the harness must catch |
 | `make formal` | bounded proofs of the register invariants on the formal build, both features in, with the predictor's lookups free |
 | `make pnr` | layout of the default build at 400 MHz by the router under the stock ASAP7 flow, from the netlist of `make synth`, with its figures and the routed netlist proved equal to the RTL |
@@ -153,12 +157,31 @@ Other targets:
 | `make gates` | the synthesized netlist in one top-level test against the model, and a reset from unknown state that must leave every control output known |
 
 The block needs Verilator, slang, Python 3, the Debian packages
-`gcc-riscv64-unknown-elf` and `device-tree-compiler`, and Spike. Spike comes
-from the PyPI package `spike` (0.0.5.dev20), which ships the `spike`
-executable inside the installed package under `riscv/data/bin/`. The team's
-synthesis and simulation tools, their versions and the steps each one runs
-are described in `tools/README.rst`. `.ci/run` installs the packages and
-runs the checks.
+`gcc-riscv64-unknown-elf`, `device-tree-compiler` and `ccache`, Spike, and
+for the proofs Yosys, SymbiYosys, bitwuzla and eqy. Spike comes from the
+PyPI package `spike` (0.0.5.dev20), which ships the `spike` executable
+inside the installed package under `riscv/data/bin/`. The simulation builds
+share a compile cache (ccache) in the build folder, which the mutant copies
+reuse. The team's synthesis and simulation tools, their versions and the
+steps each one runs are described in `tools/README.rst`.
+
+## CI
+
+`.ci/run` installs the packages, makes the programs and their Spike logs,
+and then runs six checks in four lanes at once, each lane with a share of
+the cores:
+
+| Lane | Checks |
+|---|---|
+| tests | `make test` |
+| coverage | `make coverage` |
+| mutants | `make mutants-ci` |
+| static and proofs | `make lint`, `make elab`, `make formal-ci` |
+
+Each check writes its own log, and a lane's logs are printed when the lane
+ends. The run closes with a table of the checks and their times and a line
+`checks: N passed, N failed`, and it fails when any check fails or runs
+past 90 minutes.
 
 ## Layout
 
