@@ -578,6 +578,10 @@ next one, by the model and by the directed tests alike.
      - x1 and x5 name one shared register with room for two shares, and a
        group moves from x1, x5 and x1: the roots join with the shares of x1
        first, so the move of x5 is declined for saturation
+   * - ``ports_two_new_roots``
+     - two moves of one group from two registers that the group allocates
+       in older slots: each new register is a root of its own with an
+       entry, and the next group reads each move's own root
    * - ``share_rs2_move_after_decline``
      - a move from rs2 shares a register that its group allocates after a
        move declined for saturation, and both registers are released once

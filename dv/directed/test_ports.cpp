@@ -622,6 +622,31 @@ void review_ls8_one_port(Bench& b) {
   expect_declines(b, id, {0, 0, ports_of(b) >= 2 ? 0u : 1u}, what);
 }
 
+// Two moves in one group from two registers that the group allocates in
+// older slots. Each new register is a root of its own, so each takes an
+// entry, and each move reads its own root.
+void ports_two_new_roots(Bench& b) {
+  if (!needs_moves(b)) return;
+  scripted(b);
+  b.check(ports_of(b) >= 2, "this test needs two share ports");
+  const unsigned id = b.send({{addi(11, 0, 1)}, {addi(12, 0, 2)}, {mv(13, 11)}, {mv(14, 12)}});
+  const unsigned reader = b.send({{add(15, 13, 14)}, {add(16, 14, 13)}});
+  wait_dispatch(b, reader);
+  b.run(2);
+  if (b.failed()) return;
+  const std::string what = "moves from two new registers of their group";
+  expect_elim(b, id, 2, true, what);
+  expect_elim(b, id, 3, true, what);
+  expect_declines(b, id, {0, 0, 0}, what);
+  expect_used(b, 2, what);
+  const DispatchRecord* d = b.dispatched(reader);
+  if (d) {
+    b.check(d->out.slot[0].rs1.preg == rd_of(b, id, 0) && d->out.slot[0].rs2.preg == rd_of(b, id, 1)
+                && d->out.slot[1].rs1.preg == rd_of(b, id, 1) && d->out.slot[1].rs2.preg == rd_of(b, id, 0),
+            what + ": the next group does not read each move's own root");
+  }
+}
+
 }  // namespace
 
 void add_port_tests(std::vector<TestCase>& tests) {
@@ -638,6 +663,7 @@ void add_port_tests(std::vector<TestCase>& tests) {
   tests.push_back({"review_ls5_bypass_declined_at_limit", review_ls5_bypass_declined_at_limit, true});
   tests.push_back({"review_ls6_p0_bypass_numbering", review_ls6_p0_bypass_numbering, true});
   tests.push_back({"review_ls8_one_port", review_ls8_one_port, false});
+  tests.push_back({"ports_two_new_roots", ports_two_new_roots, true});
 }
 
 }  // namespace rmr
