@@ -159,12 +159,8 @@ Weaknesses
 - A zombie that is never released is not caught by the drain checks,
   because a drain waits for the last zombie as the specification states.
   The free-list checks of the harness at the end of each run would see it.
-- M63 survives. It makes two operands linked to different slots of a
-  group one root in R1's count of roots, and neither its first test
-  (``mixed_random.default.s1``) nor ``mixed_moves``, ``share_chains``
-  and the share-port tests that were tried kill it. It has no test of its
-  own and no proof yet. M67 is waived by reasoning only (see the mutants
-  table), not by a proof.
+- M67 is waived by reasoning only (see the mutants table), not by a
+  proof.
 - In the one timed run of ``.ci/run`` on this RTL, the builds of the
   commit training testbench and of ``dv/unit/idle_unknown`` ran past the
   build time-out of ten minutes on a machine shared with other jobs, so

@@ -93,7 +93,7 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Register invariants on the formal build (two wide, both features, predictor lookups free) | proved, each proof with its depth | all six tasks pass, bounded from reset: `free_or_mapped` and `shared_counts` to depth 9, `drain_lists` and `drain_buffer` to 10, `alloc_unmapped` to 11, and the `reach` cover to 13, which reaches bypass, mismatch, a full buffer, counter saturation, trim, zombie release and a restore after a trim by step 11; no proof by induction | `make formal` |
 | Line and branch coverage, default build | at least 90% of each | 99.7% of lines (2,381 of 2,387), 98.0% of branches (641 of 654); 99.5% and 96.7% without the listed exclusions | `make coverage` |
 | Line and branch coverage, plain build | at least 90% of each | 99.9% of lines (1,263 of 1,264), 99.7% of branches (334 of 335); 95.3% and 86.1% without the listed exclusions | `make coverage` |
-| Mutants killed by their tests | every row, at most two waived | 54 of 61 killed on this release's RTL: 48 by their tests in one run of `.ci/run`, M44, M46 and M68 by theirs in a rerun after their testbench build ran past the build time-out in that run, and M61, M62 and M71 by the tests they name since their first ones missed them; M63 survives with no test or proof; M03, M28, M31 and M45 listed as proved equal to the design (`make mutants-equiv` not rerun here); M37 and M67 waived | `make mutants-ci`, `make mutants` |
+| Mutants killed by their tests | every row, at most two waived | 55 of 61 killed on this release's RTL: 48 by their tests in one run of `.ci/run`, M44, M46 and M68 by theirs in a rerun after their testbench build ran past the build time-out in that run, M61, M62 and M71 by the tests they name since their first ones missed them, and M63 by the directed test written for it; M03, M28, M31 and M45 listed as proved equal to the design (`make mutants-equiv` not rerun here); M37 and M67 waived | `make mutants-ci`, `make mutants` |
 | Routed and synthesized netlists equal to the RTL, RAM macros at their pins | proved | routed netlist proved equal on this release; the synthesized netlist was proved by `make equiv` on the RTL before this release's decline change and not again | `make pnr`, `make equiv` |
 | Planted faults caught by the harness | every row | 10 of 10 (P01 to P10; P08 by the reference model only) | `make planted` |
 
