@@ -18,7 +18,7 @@ Checks not built or outside CI
   their last step at depth 10 in 44 minutes, so they now run at depth 9
   (2 and 5 minutes), one cycle less than on the RTL before the decline
   change. Each further cycle costs several times the solver time of the one
-  before. ``make formal`` runs outside CI, as does ``make coverage``.
+  before. ``make formal`` runs outside CI, and CI runs ``make coverage``.
 - No proof is by induction. k-induction of ``shared_counts`` (SymbiYosys
   mode prove, depth 6) fails in its induction step, from a state that no
   trace from reset reaches: nothing ties the checker's shadow of the µops
