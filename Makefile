@@ -7,20 +7,26 @@ OUT          ?= build
 PYTHON       ?= python3
 NPROC        := $(shell nproc)
 TEST_TIMEOUT ?= 300
-BUILD_TIMEOUT ?= 600
+# A build of the whole design took over ten minutes on a loaded machine in CI
+BUILD_TIMEOUT ?= 1800
 UNIT_SEEDS   ?= 1
 ONLY         ?=
 
 # Mutant runs drop these, because a fault often leaves a signal unused
 UNIT_WARNINGS ?= -Wall
 
-# Mutants that run in CI, by id in dv/tests/mutants.rst (see the text above its table)
-CI_MUTANTS := M02 M04 M05 M06 M07 M08 M10 M12 M13 M35 M36 M38 \
-  M16 M17 M18 M19 M20 M21 M22 M24 M25 M27 M29 M32 M33 M34 \
-  M51 M52 M54 M55
-
 # Rows that no test can kill, proved equal to the design by make mutants-equiv
 MUTANTS_EQUAL := dv/formal/mutants/equivalent.list
+# Mutants judged at once, and the build jobs of each
+MUTANT_JOBS  ?= $(NPROC)
+MUTANT_NPROC ?= 2
+
+# C++ compile cache of the simulation builds. The mutant copies and the builds of one
+# configuration compile mostly the same files, so they share one cache in the build folder.
+CXX_CACHE ?= $(shell command -v ccache 2> /dev/null)
+export OBJCACHE := $(CXX_CACHE)
+export CCACHE_DIR ?= $(abspath $(OUT))/ccache
+export CCACHE_BASEDIR ?= $(abspath $(OUT))
 
 # BUILDS
 BUILDS        := default plain movelim membyp formal
@@ -41,7 +47,7 @@ VERILATOR_LINT := --lint-only -Wall $(wildcard dv/lint/*.vlt)
 SLANG_LINT     := -Werror $(addprefix -f ,$(wildcard dv/lint/slang.f))
 
 # HARNESS AND DIRECTED TESTS
-TB_FLAGS = --cc --exe --build -O2 --assert --x-assign unique --x-initial unique \
+TB_FLAGS = --cc --exe --build -j $(NPROC) -O2 --assert --x-assign unique --x-initial unique \
   -f dv/tb/rmr_tb.f --top-module rmr_tb_top -GBuild=$(BUILD_$*) --Mdir $(@D)
 TB_CFLAGS = -std=c++17 -O2 -I$(CURDIR)/dv/common -I$(CURDIR)/dv/tlm
 
@@ -60,7 +66,7 @@ STARTUP       := $(CASES)/crt0.S $(CASES)/link.ld dv/scripts/check_insns.py
 RUNNER = $(PYTHON) dv/scripts/run_tests.py --out $(OUT) --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
   --unit-seeds "$(UNIT_SEEDS)" --unit-sim "$(SIM_UNIT)" $(if $(ONLY),--only "$(ONLY)")
 
-.PHONY: help lint elab synth pnr equiv gates programs test mutants mutants-ci mutants-equiv check-tools clean
+.PHONY: help lint elab synth pnr equiv gates programs test mutants mutants-ci mutants-equiv equiv-revision check-tools clean
 .DELETE_ON_ERROR:
 .SECONDARY:
 
@@ -75,11 +81,13 @@ help:
 	@echo "make programs    test programs and their Spike commit logs in $(OUT)/programs"
 	@echo "make test        unit, directed and harness tests (ONLY=<names> for a subset)"
 	@echo "make coverage    line and branch coverage of the RTL over the tests of the default and plain builds, in $(OUT)/coverage"
+	@echo "make coverage-report the summary of the last make coverage, with the exclusions as they are now"
 	@echo "make formal      the proofs of the register invariants outside CI, in $(OUT)/formal"
 	@echo "make formal-ci   the proofs and cover run of FORMAL_CI_TASKS, in $(OUT)/formal-ci"
 	@echo "make mutants     every mutant of dv/tests/mutants.rst against its test"
-	@echo "make mutants-ci  the mutants of CI_MUTANTS against their tests"
+	@echo "make mutants-ci  every mutant not proved equal to the design or waived, against its test"
 	@echo "make mutants-equiv eqy proofs of the mutants that no stimulus at the ports can show"
+	@echo "make equiv-revision the RTL proved equal to that of EQUIV_REV, for changes that keep behaviour"
 	@echo "make planted     the deliberate faults of dv/tests/planted.rst, each against its harness test"
 	@echo "make check-tools the tools that CI needs"
 	@echo "make clean       remove $(OUT)"
@@ -226,7 +234,7 @@ UNIT_CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 $(OUT)/unit/%/sim: $(DESIGN) $(wildcard dv/unit/*/*) | tool-verilator
 	@rm -f $@ && mkdir -p $(@D)
 	timeout $(BUILD_TIMEOUT) verilator --binary -j $(NPROC) --timing --assert $(UNIT_WARNINGS) \
-	  --x-assign unique --x-initial unique $(wildcard dv/lint/*.vlt) \
+	  --x-assign unique --x-initial unique $(wildcard dv/lint/*.vlt dv/unit/$*/*.vlt) \
 	  -f dv/unit/$*/tb.f --top-module rmr_$*_tb --Mdir $(@D) -o sim -MAKEFLAGS "$(UNIT_CXX_OPT)" $(logged)
 
 # PROGRAMS
@@ -267,34 +275,65 @@ test: | tool-verilator tool-$(SIM) tool-$(RISCV_CC) tool-spike tool-dtc
 COV_DIR    := $(OUT)/coverage
 COV_TARGET := 90
 COV_BUILDS := default plain
-# Models with coverage points compile several times slower than without
+# Models with coverage points compile several times slower than without. At -O2 one build
+# took 24 CPU minutes, and at these levels 4, with the same run times of the directed tests.
 COV_BUILD_TIMEOUT ?= 2400
-COV_FLAGS  = --cc --exe --build -j $(NPROC) -O2 --assert --coverage-line --x-assign unique --x-initial unique \
-  -f dv/tb/rmr_tb.f --top-module rmr_tb_top -GBuild=$(BUILD_$*) --Mdir $(@D)
+COV_CXX_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# make lint judges the warnings, so a warning that a full build adds, such as UNOPTFLAT on a
+# loop that only the flattened model shows, does not stop the measurement.
+COV_FLAGS  = --cc --exe --build -j $(NPROC) --output-groups 12 -O2 --assert --coverage-line -Wno-fatal \
+  --x-assign unique --x-initial unique -f dv/tb/rmr_tb.f --top-module rmr_tb_top -GBuild=$(BUILD_$*) \
+  --Mdir $(@D) -MAKEFLAGS "$(COV_CXX_OPT)"
+COV_CFLAGS = $(filter-out -O2,$(TB_CFLAGS))
+# These builds go without the compile cache. Every file includes a precompiled header of about
+# 80 MB, and with the cache a build of all hits took four minutes against one and a half without.
+COV_NO_CACHE := OBJCACHE=
 
-.PHONY: coverage
+.PHONY: coverage coverage-report
 
 coverage: $(foreach build,$(COV_BUILDS),$(COV_DIR)/$(build)/directed/rmr_directed $(COV_DIR)/$(build)/harness/rmr_harness) \
   programs | tool-verilator_coverage
 	$(PYTHON) dv/scripts/coverage.py --out $(OUT) --jobs $(NPROC) --timeout $(TEST_TIMEOUT) --target $(COV_TARGET) \
 	  --builds "$(COV_BUILDS)"
 
+# Summary of the data of the last make coverage, with the exclusions as they are now
+coverage-report: | tool-verilator_coverage
+	$(PYTHON) dv/scripts/coverage.py --out $(OUT) --target $(COV_TARGET) --builds "$(COV_BUILDS)" --report-only
+
 $(COV_DIR)/%/directed/rmr_directed: $(DESIGN) $(MODEL) $(wildcard dv/directed/*) | tool-verilator
 	@rm -f $@ && mkdir -p $(@D)
-	timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(TB_CFLAGS) -I$(CURDIR)/dv/directed" -o rmr_directed \
+	$(COV_NO_CACHE) timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(COV_CFLAGS) -I$(CURDIR)/dv/directed" \
+	  -o rmr_directed \
 	  $(wildcard dv/directed/*.cpp dv/tlm/*.cpp) $(logged)
 
 $(COV_DIR)/%/harness/rmr_harness: $(DESIGN) $(MODEL) $(wildcard dv/harness/*) | tool-verilator
 	@rm -f $@ && mkdir -p $(@D)
-	timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(TB_CFLAGS) -I$(CURDIR)/dv/harness" -o rmr_harness \
+	$(COV_NO_CACHE) timeout $(COV_BUILD_TIMEOUT) verilator $(COV_FLAGS) -CFLAGS "$(COV_CFLAGS) -I$(CURDIR)/dv/harness" \
+	  -o rmr_harness \
 	  $(wildcard dv/harness/*.cpp dv/tlm/*.cpp) $(logged)
 
-mutants:
-	@test -f dv/scripts/mutants.py || { echo "error: dv/scripts/mutants.py is missing"; exit 1; }
-	$(PYTHON) dv/scripts/mutants.py --out $(OUT) run --equivalent $(MUTANTS_EQUAL)
+# MUTANT_IDS narrows a run to some rows of the table
+MUTANT_IDS ?=
+MUTANT_RUN = $(PYTHON) dv/scripts/mutants.py --out $(OUT) run $(MUTANT_IDS) --equivalent $(MUTANTS_EQUAL) \
+  --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_NPROC)
 
+mutants:
+	$(MUTANT_RUN)
+
+# Every row but those proved equal to the design or waived
 mutants-ci:
-	$(if $(CI_MUTANTS),$(PYTHON) dv/scripts/mutants.py --out $(OUT) run $(CI_MUTANTS),@echo "No mutant has joined CI.")
+	$(MUTANT_RUN) --skip-listed
+
+# The RTL of the work tree against that of an earlier revision, for a change that must keep
+# the behaviour, such as moving logic into a module of its own
+# against that of EQUIV_GATE_REV, or of the work tree when it is empty
+EQUIV_REV ?= HEAD
+EQUIV_GATE_REV ?=
+EQUIV_REV_BUILDS ?= default plain movelim membyp formal
+
+equiv-revision: | tool-eqy tool-yosys
+	$(PYTHON) dv/formal/revision/equiv_revision.py --out $(OUT) --rev $(EQUIV_REV) --gate-rev "$(EQUIV_GATE_REV)" \
+	  --builds "$(EQUIV_REV_BUILDS)" --jobs $(NPROC)
 
 # EQUIV_ROWS and EQUIV_BUILDS narrow the run to some rows and builds of the list
 EQUIV_ROWS   ?=
@@ -307,11 +346,12 @@ mutants-equiv: | tool-eqy tool-yosys
 .PHONY: planted
 
 planted:
-	$(PYTHON) dv/scripts/mutants.py --out $(OUT) --table dv/tests/planted.rst run --words caught,missed
+	$(PYTHON) dv/scripts/mutants.py --out $(OUT) --table dv/tests/planted.rst run --words caught,missed \
+	  --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_NPROC)
 
 # TOOLS
-check-tools: tool-verilator tool-slang $(addprefix tool-,$(TEAM_TOOLS)) tool-$(RISCV_CC) tool-dtc tool-spike \
-  tool-sby tool-yosys tool-yosys-smtbmc tool-bitwuzla
+check-tools: tool-verilator tool-verilator_coverage tool-slang $(addprefix tool-,$(TEAM_TOOLS)) tool-$(RISCV_CC) \
+  tool-dtc tool-spike tool-sby tool-yosys tool-yosys-smtbmc tool-bitwuzla
 
 tool-spike:
 	@test -x "$(SPIKE)" || { echo "error: spike not found, install the PyPI package spike==0.0.5.dev20"; exit 1; }

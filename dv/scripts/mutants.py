@@ -299,8 +299,12 @@ def draw(args):
     if len(drawn) < args.count:
         print(f"only {len(drawn)} lines could be drawn", file=sys.stderr)
 
-    # Rows that left the table keep their ids, so numbering goes on from the highest one.
-    last_id = max((int(row["id"].lstrip("M")) for row in table), default=0)
+    # Rows that left the table keep their ids, which the notes above the table still name, so
+    # numbering goes on from the highest id in the file.
+    text = table_path.read_text(encoding="utf-8") if table_path.is_file() else ""
+    prefix = table[0]["id"][0] if table else "M"
+    named = [int(number) for number in re.findall(rf"\b{prefix}(\d+)\b", text)]
+    last_id = max(named + [int(row["id"][1:]) for row in table], default=0)
     new_rows = []
     for entry in drawn:
         file_name, number = tuple_of(entry)
@@ -364,9 +368,9 @@ def first_error(log):
     return ""
 
 
-def run_tests(tree, out, labels, timeout):
+def run_tests(tree, out, labels, timeout, build_jobs):
     command = ["make", "-C", str(tree), "--no-print-directory", f"OUT={out}", f"ONLY={' '.join(labels)}",
-               f"TEST_TIMEOUT={timeout}", "UNIT_WARNINGS=-Wall -Wno-fatal", "test"]
+               f"TEST_TIMEOUT={timeout}", f"NPROC={build_jobs}", "UNIT_WARNINGS=-Wall -Wno-fatal", "test"]
     log = out / "mutant_run.log"
     out.mkdir(parents=True, exist_ok=True)
     results = out / "test" / "results.tsv"
@@ -392,28 +396,15 @@ def run_tests(tree, out, labels, timeout):
     return outcome
 
 
-def builds(tree):
-    check = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/rmr_rat.f", "-f", "rtl/rmr_macros_sim.f",
-         "--top-module", "rmr_rat"],
-        cwd=tree,
-        capture_output=True,
-        text=True,
-        check=False,
-    )
-    return check.returncode == 0
-
-
-def judge(root, work, row, timeout):
+def judge(root, work, row, timeout, build_jobs):
     tree = work / row["id"] / "src"
     copy_tree(root, tree)
     problem = apply(tree, row)
     if problem:
         return "no verdict", problem
-    if not builds(tree):
-        return "no verdict", "does not build"
+    # A mutant that does not build leaves its test without a binary, which is no kill.
     label = row["test"]
-    status, reason = run_tests(tree, work / row["id"] / "build", [label], timeout)[label]
+    status, reason = run_tests(tree, work / row["id"] / "build", [label], timeout, build_jobs)[label]
     if status == "PASS":
         return "survived", ""
     if reason.startswith("missing binary"):
@@ -433,6 +424,12 @@ def run(args):
                 print(f"{ident} is not in {args.table}", file=sys.stderr)
                 return 1
         table = [row for row in table if row["id"] in args.ids]
+    proved = proved_equal(root / args.equivalent) if args.equivalent else set()
+    if args.skip_listed:
+        left_out = [row["id"] for row in table if row["id"] in proved]
+        if left_out:
+            print(f"Not run, listed as equal to the design or waived in {args.equivalent}: {' '.join(left_out)}")
+        table = [row for row in table if row["id"] not in proved]
     if not table:
         print(f"no mutant to run in {args.table}")
         return 1
@@ -447,36 +444,40 @@ def run(args):
     labels = sorted({row["test"] for row in table})
     print(f"{len(table)} mutants against {len(labels)} tests, {args.jobs} at a time", flush=True)
 
-    # Every named test must pass on the design itself first.
-    clean_tree = work / "clean" / "src"
-    copy_tree(root, clean_tree)
-    clean = run_tests(clean_tree, work / "clean" / "build", labels, args.timeout)
-    for label in labels:
-        status, reason = clean[label]
-        print(f"clean  {label}  {status}  {reason}".rstrip(), flush=True)
-
-    verdicts = {}
-    seconds = {}
-    runnable = []
-    for row in table:
-        status, reason = clean[row["test"]]
-        if status != "PASS":
-            verdicts[row["id"]] = ("no verdict", f"{row['test']} fails without the mutant: {reason}")
-            seconds[row["id"]] = 0.0
-        else:
-            runnable.append(row)
-
     def timed(row):
         begin = time.monotonic()
-        result = judge(root, work, row, args.timeout)
+        result = judge(root, work, row, args.timeout, args.build_jobs)
         return row, result, time.monotonic() - begin
 
+    # Every named test must pass on the design itself. That run goes beside the mutants, and
+    # a row whose test fails on the design gets no verdict at the end.
+    def clean_run():
+        clean_tree = work / "clean" / "src"
+        copy_tree(root, clean_tree)
+        return run_tests(clean_tree, work / "clean" / "build", labels, args.timeout, args.build_jobs)
+
+    # Rows of top-level tests build the whole design, so they start first.
+    ordered = sorted(table, key=lambda row: row["test"].startswith("unit."))
+    verdicts = {}
+    seconds = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for future in concurrent.futures.as_completed([pool.submit(timed, row) for row in runnable]):
+        clean_future = pool.submit(clean_run)
+        futures = [pool.submit(timed, row) for row in ordered]
+        for future in concurrent.futures.as_completed(futures):
             row, result, spent = future.result()
             verdicts[row["id"]] = result
             seconds[row["id"]] = spent
             print(f"{row['id']}  {word[result[0]]}  ({spent:.0f} s)", flush=True)
+        clean = clean_future.result()
+
+    print()
+    for label in labels:
+        status, reason = clean[label]
+        print(f"clean  {label}  {status}  {reason}".rstrip(), flush=True)
+        if status != "PASS":
+            for row in table:
+                if row["test"] == label:
+                    verdicts[row["id"]] = ("no verdict", f"{label} fails without the mutant: {reason}")
 
     print()
     for row in table:
@@ -492,7 +493,6 @@ def run(args):
           f"in {time.monotonic() - start:.0f} s")
 
     # A survivor passes only with an equivalence proof listed for it, which make mutants-equiv runs.
-    proved = proved_equal(root / args.equivalent) if args.equivalent else set()
     explained = [row["id"] for row in table if verdicts[row["id"]][0] == "survived" and row["id"] in proved]
     unexplained = [row["id"] for row in table if verdicts[row["id"]][0] != "killed" and row["id"] not in explained]
     contradicted = [row["id"] for row in table if verdicts[row["id"]][0] == "killed" and row["id"] in proved]
@@ -503,6 +503,25 @@ def run(args):
     if unexplained:
         print(f"Neither {caught} nor listed as equal to the design: {' '.join(unexplained)}")
     return 1 if unexplained or contradicted else 0
+
+
+# A row whose line is gone from the RTL leaves the table, so this lists such rows.
+def check(args):
+    root = Path(args.root).resolve()
+    gone = 0
+    for row in read_table(root / args.table):
+        path = root / row["file"]
+        lines = path.read_text(encoding="utf-8").splitlines() if path.is_file() else []
+        found = [i + 1 for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if not found:
+            gone += 1
+            print(f"{row['id']}  {row['file']}:{row['line']}  line gone")
+        elif row["line"] not in found:
+            nearest = min(found, key=lambda number: abs(number - row["line"]))
+            print(f"{row['id']}  {row['file']}:{row['line']}  moved to line {nearest}"
+                  + (f" (the text is on {len(found)} lines)" if len(found) > 1 else ""))
+    print(f"{gone} rows whose line is gone")
+    return 1 if gone else 0
 
 
 def proved_equal(path):
@@ -530,10 +549,16 @@ def main():
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one test, in seconds")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="mutants run at once")
+    run_parser.add_argument("--build-jobs", type=int, default=1, help="parallel jobs of the build of one mutant")
     run_parser.add_argument("--against", help="run every chosen row against this test instead of its own")
     run_parser.add_argument("--equivalent", help="list of the rows proved equal to the design, by id")
+    run_parser.add_argument("--skip-listed", action="store_true",
+                            help="leave out the rows that the --equivalent list proves equal or waives")
     run_parser.add_argument("--words", default="killed,survived", help="what a failing and a passing test are called")
+    commands.add_parser("check", help="list the rows whose line is gone or has moved")
     args = parser.parse_args()
+    if args.command == "check":
+        return check(args)
     return draw(args) if args.command == "draw" else run(args)
 
 
