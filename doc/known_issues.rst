@@ -39,8 +39,9 @@ Checks not built or outside CI
   written. ``make mutants-equiv`` fails on it until then. M03 and M31 were
   proved equal and M06 found different on that build again, and the
   default and bypass builds were not run again for any of these rows.
-- ``make formal`` runs the proofs outside CI. CI runs ``make formal-ci``,
-  the cover run and the cheaper proofs (see the README).
+- ``make formal`` runs the three costliest proofs outside CI, in 36 minutes
+  on three jobs, most of it in ``shared_counts_fp``. CI runs ``make
+  formal-ci``, the cover run and the other proofs (see the README).
 - ``make coverage`` runs outside CI. It measures the default and plain
   builds only. Left unreached in both are the arm of the free list's
   pointer distance for two pointers on the same lap (two points), and in

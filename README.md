@@ -90,7 +90,7 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Router DRC violations and unrouted nets | none | 0 and 0 of 154,609; 5 of 5 macros placed | `make pnr` |
 | Core area and utilization after layout | | 39,232.5 µm², 55.3% (152,908 cells) | `make pnr` |
 | Snapshot clock gates in layout | timed | 48 gates, enable setup +787.2 ps at the slow corner, hold +221.0 ps at the fast corner, clock tree built through them | `make pnr` |
-| Register invariants on the formal build (two wide, two ROB rows, two-bit counters, both features, predictor lookups free) | proved, each proof with its depth | all nine tasks pass, bounded from reset (bmc) to depth 11, with the `reach` cover run to 13; every feature case (counter saturation, a full buffer, bypass and its mismatch flush, trim, zombie release, a restore after a trim, the drains) is first reached by step 10, within every proof; no proof by induction; tasks, wall times and the RTL each ran on are listed below | `make formal-ci`, `make formal` |
+| Register invariants on the formal build (two wide, two ROB rows, two-bit counters, one share port, both features, predictor lookups free) | proved, each proof with its depth | all nine tasks pass (table below): eight proofs bounded from reset (bmc) to depth 11 and the `reach` cover run to 13; every feature case (counter saturation, a full buffer, bypass and its mismatch flush, trim, zombie release, a restore after a trim, the drains) is first reached by step 10, within every proof; no proof by induction | `make formal-ci`, `make formal` |
 | Mutants killed by their tests | every row, at most two waived | 43 of 48 killed by their tests (32 of them in `.ci/run`, all 43 in one full run of it); M45 proved equal to the design on this release, M03 and M31 on the formal build with bypass (two rows, two-bit counters), and M03, M28 and M31 in the other builds on earlier releases; M28 differs on the formal build with bypass and needs a test in a build with bypass; M37 waived | `make mutants-ci`, `make mutants-equiv` |
 | Routed and synthesized netlists equal to the RTL, RAM macros at their pins | proved | routed netlist proved equal on this release; the synthesized netlist was proved by `make equiv` on the RTL before this release's decline change and not again | `make pnr`, `make equiv` |
 | Planted faults caught by the harness | every row | 10 of 10 (P01 to P10; P08 by the reference model only) | `make planted` |
@@ -131,21 +131,21 @@ mismatch was not measured.
 
 The proofs of the register invariants on this release's RTL, each bounded
 from reset on the formal build (two wide, two ROB rows, two-bit counters,
-one share port), with the solver time of each task. `make formal-ci` took
-9 min 11 s of wall clock on one job and 7 min 4 s on two, `make formal`
-ran on three.
+one share port), with the solver time of each task. On three jobs `make
+formal-ci` took 3 min 32 s of wall clock (9 min 11 s on one job) and `make
+formal` 35 min 53 s.
 
 | Task | Kind | Depth | Target | Result | Solver time |
 |---|---|---|---|---|---|
-| `free_or_mapped_int` | bmc | 11 | `make formal-ci` | pass | 3:26 |
-| `free_or_mapped_fp_high` | bmc | 11 | `make formal-ci` | pass | 2:40 |
-| `alloc_unmapped` | bmc | 11 | `make formal-ci` | pass | 1:27 |
-| `drain_lists` | bmc | 11 | `make formal-ci` | pass | 0:22 |
-| `drain_buffer` | bmc | 11 | `make formal-ci` | pass | 0:13 |
-| `reach` | cover | 13 | `make formal-ci` | every cover reached, the features by step 10 | 0:22 |
+| `free_or_mapped_int` | bmc | 11 | `make formal-ci` | pass | 3:16 |
+| `free_or_mapped_fp_high` | bmc | 11 | `make formal-ci` | pass | 2:31 |
+| `alloc_unmapped` | bmc | 11 | `make formal-ci` | pass | 1:16 |
+| `drain_lists` | bmc | 11 | `make formal-ci` | pass | 0:17 |
+| `drain_buffer` | bmc | 11 | `make formal-ci` | pass | 0:10 |
+| `reach` | cover | 13 | `make formal-ci` | every cover reached, the features by step 10 | 0:20 |
 | `free_or_mapped_fp_low` | bmc | 11 | `make formal` | pass | 21:02 |
 | `shared_counts_int` | bmc | 11 | `make formal` | pass | 11:04 |
-| `shared_counts_fp` | bmc | 11 | `make formal` | SCFP_RESULT | SCFP_TIME |
+| `shared_counts_fp` | bmc | 11 | `make formal` | pass | 35:36 |
 
 ## Use
 
