@@ -91,7 +91,7 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Core area and utilization after layout | | 39,232.5 µm², 55.3% (152,908 cells) | `make pnr` |
 | Snapshot clock gates in layout | timed | 48 gates, enable setup +787.2 ps at the slow corner, hold +221.0 ps at the fast corner, clock tree built through them | `make pnr` |
 | Register invariants on the formal build (two wide, two ROB rows, two-bit counters, one share port, both features, predictor lookups free) | proved, each proof with its depth | all nine tasks pass (table below): eight proofs bounded from reset (bmc) to depth 11 and the `reach` cover run to 13; every feature case (counter saturation, a full buffer, bypass and its mismatch flush, trim, zombie release, a restore after a trim, the drains) is first reached by step 10, within every proof; no proof by induction | `make formal-ci`, `make formal` |
-| Mutants killed by their tests | every row, at most two waived | 43 of 48 killed by their tests (32 of them in `.ci/run`, all 43 in one full run of it); M45 proved equal to the design on this release, M03 and M31 on the formal build with bypass (two rows, two-bit counters), and M03, M28 and M31 in the other builds on earlier releases; M28 differs on the formal build with bypass and needs a test in a build with bypass; M37 waived | `make mutants-ci`, `make mutants-equiv` |
+| Mutants killed by their tests | every row, at most two waived | 43 of 48 killed by their tests (32 of them in `.ci/run`, all 43 in one full run of it); M45 proved equal to the design on this release, M03 and M31 on this release's formal build with bypass, and M03, M28 and M31 in the other builds on earlier releases; M28 differs on the formal build with bypass and needs a test in a build with bypass; M37 waived | `make mutants-ci`, `make mutants-equiv` |
 | Routed and synthesized netlists equal to the RTL, RAM macros at their pins | proved | routed netlist proved equal on this release; the synthesized netlist was proved by `make equiv` on the RTL before this release's decline change and not again | `make pnr`, `make equiv` |
 | Planted faults caught by the harness | every row | 10 of 10 (P01 to P10; P08 by the reference model only) | `make planted` |
 
@@ -163,7 +163,7 @@ Other targets:
 | `make synth` | synthesis of the plain and default builds at 400 MHz, with area by unit against the first release, flops per snapshot, the clock-gate checks, paths from inputs to outputs and the worst path of each stage |
 | `make coverage` | line and branch coverage of the RTL over the tests of the default and plain builds, one figure for each, with the exclusions of `dv/tests/coverage_exclusions.list` |
 | `make mutants-ci` | the mutants that run in CI |
-| `make mutants-equiv` | proofs that the mutants no test can kill leave the design unchanged |
+| `make mutants-equiv` | proofs that the mutants no test can kill leave the design unchanged (`EQUIV_ROWS` and `EQUIV_BUILDS` narrow the run) |
 | `make planted` | planted faults of each kind the harness must catch |
 | `make formal-ci` | the proofs of the register invariants that CI runs (`FORMAL_CI_TASKS`: `free_or_mapped_int`, `free_or_mapped_fp_high`, `alloc_unmapped`, `drain_lists`, `drain_buffer`) and the `reach` cover run, on three jobs |
 | `make formal` | the other proofs, outside CI: `free_or_mapped_fp_low`, `shared_counts_int`, `shared_counts_fp` |
