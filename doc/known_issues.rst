@@ -34,11 +34,10 @@ Checks not built or outside CI
   Only the harness runs of the larger builds check those.
 - Mutant M28 (the memory kind of FP stores) is not equal to the design on
   the formal build with memory bypass (``make mutants-equiv``, partition
-  ``map_read_fp``), and its listed test runs on the plain build, where it
-  cannot show. It needs a test in a build with bypass, which is not
-  written. ``make mutants-equiv`` fails on it until then. M03 and M31 were
-  proved equal and M06 found different on that build again, and the
-  default and bypass builds were not run again for any of these rows.
+  ``map_read_fp``). It is killed by ``bypass_pairs.default.s1``, which it
+  now names, in place of its first test on the plain build. M03 and M31
+  were proved equal and M06 found different on that build again, and the
+  default and bypass builds were not run again for these rows.
 - ``make formal`` runs the three costliest proofs outside CI, in 36 minutes
   on three jobs, most of it in ``shared_counts_fp``. CI runs ``make
   formal-ci``, the cover run and the other proofs (see the README).
