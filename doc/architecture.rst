@@ -671,7 +671,7 @@ lower bounds.
        age sweeps, hashes and write selects
      - 147
      - 147
-     - 156
+     - 157
      - 100
    * - Sharing buffer
      - 32 entries and their counters and bypass bits, 12 snapshots of
@@ -679,7 +679,7 @@ lower bounds.
        retire port, trim and zombie release
      - 2,921
      - 2,520
-     - 2,587
+     - 2,567
      - 1,100
    * - Rename log
      - a wide-memory bit per slot, lookup fields and share flag per row,
@@ -687,7 +687,7 @@ lower bounds.
        memory-kind read port
      - 872
      - 860
-     - 917
+     - 915
      - 330
    * - Rename pipeline
      - bypass in R1 and R2, move chains, root ports in R1 and R2, the late
@@ -695,7 +695,7 @@ lower bounds.
        skid buffer
      - 911
      - 770 or more
-     - 998
+     - 1,017
      - 300
    * - Commit map
      - the choice of load and store at acceptance, and their slots,
@@ -703,19 +703,19 @@ lower bounds.
        sequence row held through C1, C2 and the request register
      - 260
      - 258
-     - 171
+     - 166
      - 70
    * - Map table
      - nothing beyond the plain build
      - 252
      - 31
-     - 87
+     - 49
      - 30
    * - Recovery
      - the exception share walk and the walk's grouping by register
      - 59
      - 59 or more
-     - 111
+     - 106
      - 18
 
 With 194 µm² in units without a budget (mostly the free lists' late pop
@@ -733,9 +733,9 @@ committed counters and the trim that only commits drive, about 895 µm²
 Four root ports take 288 µm² more than two, and the walk's use of them
 111 µm².
 
-As built, the features add 5,951 µm² (with 212 µm² in units without a
-budget), and the default build is 19,260 µm², 1.447 times the plain build's
-13,308 µm² (``make synth``). The RTL saves 376 µm² against the Before
+As built, the features add 5,907 µm² (with 220 µm² in units without a
+budget), and the default build is 19,213 µm², 1.444 times the plain build's
+13,306 µm² (``make synth``). The RTL saves 420 µm² against the Before
 figures where the estimate promised about 780: the ports that join on one
 register, the snapshot and bypass rank masks, the port register selects and
 the walk's grouping cost more than the estimate allowed, the predictor's age

@@ -84,21 +84,21 @@ Targets missed
   trim. A decline costs no cycle, so the rename rate is not affected:
   ``throughput_move_loop`` renames 6.000 µops a cycle with 1,474 moves
   eliminated, in both builds with move elimination.
-- Area ratio. The default build (move elimination and bypass) is 1.447
-  times the plain build in ``make synth`` (19,260 against 13,308 µm²),
+- Area ratio. The default build (move elimination and bypass) is 1.444
+  times the plain build in ``make synth`` (19,213 against 13,306 µm²),
   against at most 1.2. This is the best figure after two rounds of area
   work, the second of which replaced the rename-side slot ports of the
   sharing buffer by root ports and removed the pre-decline and the hints.
   The architecture's area budget splits the 2,660 µm²
   that the target allows by part, and every part but the RAM macros is
   over its budget. Against the plain build the default build adds the
-  sharing buffer (2,587 against 1,100 µm²), the predictor's logic (156
-  against 100), the rename log (917 against 330), the pipeline's bypass,
-  share port, chain and decline logic (998 against 300), the commit map's
-  training request (171 against 70), the map table (87 against 30, with no
+  sharing buffer (2,567 against 1,100 µm²), the predictor's logic (157
+  against 100), the rename log (915 against 330), the pipeline's bypass,
+  share port, chain and decline logic (1,017 against 300), the commit map's
+  training request (166 against 70), the map table (49 against 30, with no
   hints left, from cells upsized on the failing R2 paths), recovery with
-  the walk's grouping by register (111 against 18) and the free lists'
-  late pop select and decode (212 against none). Root ports took the
+  the walk's grouping by register (106 against 18) and the free lists'
+  late pop select and decode (220 against none). Root ports took the
   buffer from 2,921 µm², and removing the hints and the pre-decline took
   the map table from 252 µm², but the pipeline grew from 911 µm². Of the
   buffer synthesized alone, the snapshots take about 895 µm² and the six
@@ -109,20 +109,24 @@ Targets missed
   flags, with their write enables and read selects. The commit map's is
   mostly the six slots' PC and address fields held through C1 and the two
   request registers, which keep training in the cycle after C2.
-- Timing of the default build. ``make synth`` gives -105.0 ps at the slow
-  corner, from the R2 register of the moves through the share ports, the
-  buffer's match and accepted ranks, the declines and R2's late selects
-  into a free list's snapshot head. By group: ``r2`` and ``r2_free_lists``
-  -105.0 ps, ``r2_assign`` -68.0 ps, ``r1`` -41.5 ps and ``r2_map``
-  -36.5 ps. The others meet (``r2_log`` +24.3, ``r1_map_read`` +78.9,
-  ``recovery_walk`` +114.8, ``r1_forward`` +138.7, ``c2`` +189.7,
-  ``r2_dispatch`` +190.9). Root ports took ``recovery_walk`` from
-  -60.5 ps, but R2 was -2.2 ps before. This is the worst slack of the
-  landed RTL after the timing rounds of the earlier release and this one.
-  Syntheses of RTL that differed in small ways gave a worst slack between
-  -44.8 and -171.2 ps, so the figures are those of the landed RTL only. The
-  synthesis estimate with wires, clock tree and port buffers gives +54.8 ps.
-  The plain build meets 400 MHz with +331.1 ps.
+- Timing of the default build. ``make synth`` of the landed RTL gives
+  -315.0 ps at the slow corner, from the rename log's tail through the
+  walk's compare of the row's registers into recovery's registered compare
+  bits. By group: ``recovery_walk`` -244.6 ps, ``r2``, ``r2_assign`` and
+  ``r2_free_lists`` -198.4 ps (R2 through the share ports, the buffer's
+  answer and the declines into a free list's head), ``r1`` -30.5 ps and
+  ``r2_map`` -27.2 ps. The others meet (``r2_log`` +15.0, ``r1_map_read``
+  +19.3, ``c2`` +71.8, ``r2_dispatch`` +187.7, ``r1_forward`` +197.2). The
+  synthesis estimate with wires, clock tree and port buffers gives
+  -0.3 ps. Synthesis of RTL that differed in small ways, or in no logic of
+  the path, gave a worst slack between -44.8 and -315.0 ps: the same walk
+  path was +114.8 ps in the run before the rename pipeline was split into
+  modules, which touched no logic of the walk, and the plain build moved
+  from +331.1 to +175.5 ps with only the reset of R2's pop counts added.
+  The figures are those of the landed RTL only. After the timing rounds of
+  the earlier release and this one the target is still missed, and the
+  best landed figure is -90.1 ps (the release before the root ports).
+  Layout meets 400 MHz (``make pnr``, README).
 - ``bypass_recovery_store_reload`` dispatches 2,442 bypassed loads and
   recovers 35 mismatch flushes, against 2,533 and 37 on the release before
   the root ports (``make test``). The run injects random mispredicts and

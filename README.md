@@ -79,9 +79,9 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Eligible moves eliminated on `move_calls.c` (gcc -O2) | at least 90% | 99.96% default, 100.00% move elimination (met) | `make test` |
 | Loads bypassed on `store_reload.S` (default build, whole groups) | counted | 1,758 of 1,930 predicted, no mismatch (`bypass_store_reload`) | `make test` |
 | Bypass mismatches found and recovered on `store_reload.S` with recoveries | recovered | 35 flushes, 2,442 bypasses, Spike log matched (`bypass_recovery_store_reload`) | `make test` |
-| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +331.1 ps; default -105.0 ps (missed) | `make synth` |
-| Cell area, plain build | as small as its job allows | 13,308 µm² (first release 17,161) | `make synth` |
-| Cell area, default build against the plain build | at most 1.2 | 1.447, 19,260 µm² with move elimination and bypass (missed) | `make synth` |
+| Worst setup slack at 400 MHz, ASAP7 slow corner, before layout | 0 ps or more | plain +175.5 ps; default -315.0 ps (missed); with the synthesis estimate of wires, clock tree and port buffers, plain +189.7 ps and default -0.3 ps | `make synth` |
+| Cell area, plain build | as small as its job allows | 13,306 µm² (first release 17,161) | `make synth` |
+| Cell area, default build against the plain build | at most 1.2 | 1.444, 19,213 µm² with move elimination and bypass (missed) | `make synth` |
 | Flops per snapshot | at most 700 | default 674, plain 546 | `make synth` |
 | Predictor RAM macros | within 4 KB for the three tables | 3 × `fakeram_64x20` (480 bytes) and 2 × `fakeregfile_128x64` for the store distance table, 712 µm² | `make synth` |
 | Paths from an input to an output without a flop | none | none in either build | `make synth` |
