@@ -60,10 +60,9 @@ module rmr_gate_reset_tb
   logic        [31:0] event_move_eligible;
   logic        [31:0] event_move_eliminated;
   logic        [31:0] event_zero_idiom;
-  logic        [31:0] event_predecline_saturated;
-  logic        [31:0] event_predecline_full;
   logic        [31:0] event_decline_saturated;
   logic        [31:0] event_decline_full;
+  logic        [31:0] event_decline_ports;
   logic        [31:0] event_flags;
   logic        [31:0] event_train_dropped;
   logic        [31:0] status_int_free;
@@ -124,10 +123,9 @@ module rmr_gate_reset_tb
       .event_move_eligible_o       (event_move_eligible),
       .event_move_eliminated_o     (event_move_eliminated),
       .event_zero_idiom_o          (event_zero_idiom),
-      .event_predecline_saturated_o(event_predecline_saturated),
-      .event_predecline_full_o     (event_predecline_full),
       .event_decline_saturated_o   (event_decline_saturated),
       .event_decline_full_o        (event_decline_full),
+      .event_decline_ports_o       (event_decline_ports),
       .event_flags_o               (event_flags),
       .event_train_dropped_o       (event_train_dropped),
       .status_int_free_o           (status_int_free),
@@ -204,8 +202,7 @@ module rmr_gate_reset_tb
       check_known("event_move_eligible_o", event_move_eligible);
       check_known("event_move_eliminated_o", event_move_eliminated);
       check_known("event_zero_idiom_o", event_zero_idiom);
-      check_known("event_predecline_saturated_o", event_predecline_saturated);
-      check_known("event_predecline_full_o", event_predecline_full);
+      check_known("event_decline_ports_o", event_decline_ports);
       check_known("event_decline_saturated_o", event_decline_saturated);
       check_known("event_decline_full_o", event_decline_full);
       check_known("event_flags_o", event_flags);
