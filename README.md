@@ -178,10 +178,14 @@ the cores:
 | mutants | `make mutants-ci` |
 | static and proofs | `make lint`, `make elab`, `make formal-ci` |
 
-Each check writes its own log, and a lane's logs are printed when the lane
-ends. The run closes with a table of the checks and their times and a line
+`make formal-ci` runs the proof tasks named by `FORMAL_CI_TASKS`
+(`free_or_mapped_int`, `free_or_mapped_fp_high`, `alloc_unmapped`,
+`drain_lists`, `drain_buffer` and the `reach` cover run), and `make formal`
+runs the rest. Each check writes its own log, and a lane's logs are
+printed when the lane ends. The run closes with a table of the checks and their times and a line
 `checks: N passed, N failed`, and it fails when any check fails or runs
-past 90 minutes.
+past 90 minutes. Its one timed run on this release's RTL, and the parts
+timed apart, are described in `doc/known_issues.rst`.
 
 ## Layout
 
