@@ -170,11 +170,17 @@ Weaknesses
 - The one timed run of ``.ci/run`` on this RTL took 23 minutes on eight
   cores shared with other jobs, with the coverage build stopped at a
   Verilator warning (now passed over, since ``make lint`` judges warnings)
-  and without ``make formal-ci``, which this branch of the project did not
-  yet hold. Run apart on the same machine, ``make coverage`` took about
+  and without ``make formal-ci``, whose target had not landed yet. Run apart on the same machine, ``make coverage`` took about
   13 minutes on three jobs and ``make formal-ci`` 6.7 minutes, both in
   lanes of their own, so a whole run is estimated at 25 to 30 minutes and
   was not measured whole.
+- ``make equiv-revision`` proved the rename pipeline with its share ports
+  and R2 state in modules of their own equal to the pipeline before the
+  split in the plain build (1,828 partitions). In the default build the
+  proof was stopped unfinished after 40 minutes on three jobs: 425 of 3,033
+  partitions were proved, none differed, and each partition of the decline
+  outputs took about a quarter of an hour. The test, coverage and formal runs
+  above ran on the split RTL.
 - A full build of the block under Verilator warns of a combinational loop
   (UNOPTFLAT) through R1's vectors of dropped loads and eliminated moves.
   The elaboration check finds no loop and ``make lint`` does not warn. The
