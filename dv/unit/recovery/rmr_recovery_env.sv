@@ -2409,8 +2409,12 @@ module rmr_recovery_env
     check(
         st_retargets > 0 && st_exceptions > 0 && st_restores > 0 && st_walks > 0 && st_ignored > 0,
         "random traffic reached retargets, exceptions, restores, walks and ignored requests");
-    check(st_full_log > 0 && st_snaps_full > 0 && st_commit_in_walk > 0 && st_resets > 1,
-          "random traffic filled the log and the snapshots, committed in a walk and reset");
+    check(st_full_log > 0 && st_commit_in_walk > 0 && st_resets > 1,
+          "random traffic filled the log, committed in a walk and reset");
+    // With no more rows than snapshots, every branch in flight finds one free
+    if (Cfg.RobRows > Cfg.Snapshots) begin
+      check(st_snaps_full > 0, "random traffic found every snapshot taken");
+    end
     check(st_share_takeovers > 0, "random traffic raised exceptions during branch walks");
     if (Sharing) begin
       check(st_unshares > 0 && st_share_walks > 0 && st_share_skipped > 0 && st_share_partial > 0,
