@@ -53,9 +53,9 @@ Checks not built or outside CI
   them logic of the features that build leaves out, the share ports whole
   among them. Without them it is 95.3% of lines and 86.1% of branches
   (``make coverage``).
-- ``make equiv`` and ``make gates`` were not run on the RTL with root share
-  ports. ``make pnr`` was run on it before the last changes of the rename
-  pipeline (see the README).
+- ``make planted`` was not run on this release's RTL, and ``make formal``
+  (the three proofs outside CI) ran on the RTL before the rename pipeline
+  was split into modules and R2's pop counts gained their reset.
 
 Targets missed
 --------------

@@ -85,16 +85,16 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Flops per snapshot | at most 700 | default 674, plain 546 | `make synth` |
 | Predictor RAM macros | within 4 KB for the three tables | 3 × `fakeram_64x20` (480 bytes) and 2 × `fakeregfile_128x64` for the store distance table, 712 µm² | `make synth` |
 | Paths from an input to an output without a flop | none | none in either build | `make synth` |
-| Setup slack after layout, slow corner (SS), 400 MHz | 0 ps or more | +230.5 ps, default build whole at full size | `make pnr` |
-| Hold slack after layout, fast corner (FF) | 0 ps or more | +12.5 ps (setup at the fast corner +1,023.2 ps, hold at the slow corner +41.8 ps) | `make pnr` |
-| Router DRC violations and unrouted nets | none | 0 and 0 of 154,609; 5 of 5 macros placed | `make pnr` |
-| Core area and utilization after layout | | 39,232.5 µm², 55.3% (152,908 cells) | `make pnr` |
-| Snapshot clock gates in layout | timed | 48 gates, enable setup +787.2 ps at the slow corner, hold +221.0 ps at the fast corner, clock tree built through them | `make pnr` |
+| Setup slack after layout, slow corner (SS), 400 MHz | 0 ps or more | +177.6 ps, default build whole at full size | `make pnr` |
+| Hold slack after layout, fast corner (FF) | 0 ps or more | +15.5 ps (setup at the fast corner +1,017.0 ps, hold at the slow corner +25.5 ps) | `make pnr` |
+| Router DRC violations and unrouted nets | none | 0 and 0 of 148,598; 5 of 5 macros placed | `make pnr` |
+| Core area and utilization after layout | | 38,381.5 µm², 54.6% (147,091 cells) | `make pnr` |
+| Snapshot clock gates in layout | timed | 48 gates, enable setup +712.4 ps at the slow corner, hold +229.9 ps at the fast corner, clock tree built through them | `make pnr` |
 | Register invariants on the formal build (two wide, two ROB rows, two-bit counters, one share port, both features, predictor lookups free) | proved, each proof with its depth | all nine tasks pass (table below): eight proofs bounded from reset (bmc) to depth 11 and the `reach` cover run to 13; every feature case (counter saturation, a full buffer, bypass and its mismatch flush, trim, zombie release, a restore after a trim, the drains) is first reached by step 10, within every proof; no proof by induction | `make formal-ci`, `make formal` |
 | Line and branch coverage, default build | at least 90% of each | 99.7% of lines (2,381 of 2,387), 98.0% of branches (641 of 654); 99.5% and 96.7% without the listed exclusions | `make coverage` |
 | Line and branch coverage, plain build | at least 90% of each | 99.9% of lines (1,263 of 1,264), 99.7% of branches (334 of 335); 95.3% and 86.1% without the listed exclusions | `make coverage` |
 | Mutants killed by their tests | every row, at most two waived | 56 of 61 killed on this release's RTL: 48 by their tests in one run of `.ci/run`, M44, M46 and M68 by theirs in a rerun after their testbench build ran past the build time-out in that run, M61, M62 and M71 by the tests they name since their first ones missed them, and M63 by the directed test written for it; M45 proved equal to the design on this release, M03 and M31 on the formal build with bypass (two rows, two-bit counters), and M03 and M31 in the other builds on earlier releases; M28, no longer equal once bypass reads its field, killed by `bypass_pairs.default.s1` in a run of its own; M37 and M67 waived | `make mutants-ci`, `make mutants` |
-| Routed and synthesized netlists equal to the RTL, RAM macros at their pins | proved | routed netlist proved equal on this release; the synthesized netlist was proved by `make equiv` on the RTL before this release's decline change and not again | `make pnr`, `make equiv` |
+| Routed and synthesized netlists equal to the RTL, RAM macros at their pins | proved | both proved equal on this release's RTL | `make pnr`, `make equiv` |
 | Planted faults caught by the harness | every row | 10 of 10 (P01 to P10; P08 by the reference model only) | `make planted` |
 
 The moves of `moves.S` and `move_calls.c` that were not eliminated, by
@@ -123,7 +123,7 @@ while its register has two or more live mappings.
 would allow 90.13% on `moves.S`, 69 moves more than the block eliminates.
 The five moves of `move_calls.c` under Other read a predicted load that
 was not bypassed, which the specification renames as ordinary µops. The synthesis slacks take an ideal clock and wire loads by
-fan-out. Layout, with real wires and the router's repair, meets 400 MHz where the synthesis estimate does not. `make gates` was run on the RTL before the decline change only. `make mutants-equiv` was run for M45, and for M03, M06, M28 and M31 on the formal build only. The `train_dropped` count is high on the store-reload runs
+fan-out. Layout, with real wires and the router's repair, meets 400 MHz where the synthesis estimate does not. `make gates` passes on this release's RTL (the netlist in `mixed_random` against the model, and every control output known after a reset from unknown state). `make mutants-equiv` was run for M45, and for M03, M06, M28 and M31 on the formal build only. The `train_dropped` count is high on the store-reload runs
 (2,869 in `bypass_store_reload`). Measured once with counters in a copy of
 the RTL, about nine tenths of it are the extra loads and stores of a commit
 that training does not take (2,610 of 2,914 in that run), 244 load entries
