@@ -93,7 +93,7 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Register invariants on the formal build (two wide, two ROB rows, two-bit counters, one share port, both features, predictor lookups free) | proved, each proof with its depth | all nine tasks pass (table below): eight proofs bounded from reset (bmc) to depth 11 and the `reach` cover run to 13; every feature case (counter saturation, a full buffer, bypass and its mismatch flush, trim, zombie release, a restore after a trim, the drains) is first reached by step 10, within every proof; no proof by induction | `make formal-ci`, `make formal` |
 | Line and branch coverage, default build | at least 90% of each | 99.7% of lines (2,381 of 2,387), 98.0% of branches (641 of 654); 99.5% and 96.7% without the listed exclusions | `make coverage` |
 | Line and branch coverage, plain build | at least 90% of each | 99.9% of lines (1,263 of 1,264), 99.7% of branches (334 of 335); 95.3% and 86.1% without the listed exclusions | `make coverage` |
-| Mutants killed by their tests | every row, at most two waived | 56 of 61 killed on this release's RTL, 55 of them in one passing run of `.ci/run`; in an earlier run M44, M46 and M68 had no result because their testbench build ran past the build time-out, M61, M62 and M71 by the tests they name since their first ones missed them, and M63 by the directed test written for it; M45 proved equal to the design on this release, M03 and M31 on the formal build with bypass (two rows, two-bit counters), and M03 and M31 in the other builds on earlier releases; M28, no longer equal once bypass reads its field, killed by `bypass_pairs.default.s1` in a run of its own; M37 and M67 waived | `make mutants-ci`, `make mutants` |
+| Mutants killed by their tests | every row, at most two waived | 56 of 61 killed on this release's RTL, 55 of them in one passing run of `.ci/run` and M28, which joined CI after it, by its test in a run of its own; in an earlier run M44, M46 and M68 had no result because their testbench build ran past the build time-out, M61, M62 and M71 by the tests they name since their first ones missed them, and M63 by the directed test written for it; M45 proved equal to the design on this release, M03 and M31 on the formal build with bypass (two rows, two-bit counters), and M03 and M31 in the other builds on earlier releases; M28, no longer equal once bypass reads its field, killed by `bypass_pairs.default.s1`; M37 and M67 waived | `make mutants-ci`, `make mutants` |
 | Routed and synthesized netlists equal to the RTL, RAM macros at their pins | proved | both proved equal on this release's RTL | `make pnr`, `make equiv` |
 | Planted faults caught by the harness | every row | 10 of 10 (P01 to P10; P08 by the reference model only) | `make planted` |
 
