@@ -182,6 +182,14 @@ Weaknesses
   testbench and of ``dv/unit/idle_unknown`` ran past the build time-out of
   ten minutes on a machine shared with other jobs. The time-out is now half
   an hour, and the run of this release passed with it in 17 minutes.
+- Three changes of the sharing datapath came after the review of its plan
+  and had no review of their own: roots that name one register are joined
+  instead of declined, the moves that read a predicted load left without
+  its bypass are renamed as ordinary µops, and the buffer answers a port
+  without its count. The choice of the trained load and store at commit
+  acceptance had none either.
+- The sharing buffer's unit testbench does not drive joined ports. The
+  pipeline's assertions and the harness runs do.
 - ``make equiv-revision`` proved the rename pipeline with its share ports
   and R2 state in modules of their own equal to the pipeline before the
   split in the plain build (1,828 partitions). In the default build the
