@@ -181,7 +181,7 @@ Weaknesses
 - In an earlier run of ``.ci/run``, the builds of the commit training
   testbench and of ``dv/unit/idle_unknown`` ran past the build time-out of
   ten minutes on a machine shared with other jobs. The time-out is now half
-  an hour, and the run of this release passed with it in 17 minutes.
+  an hour, and the run of this release passed with it in 13 minutes.
 - Three changes of the sharing datapath came after the review of its plan
   and had no review of their own: roots that name one register are joined
   instead of declined, the moves that read a predicted load left without

@@ -93,7 +93,7 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Register invariants on the formal build (two wide, two ROB rows, two-bit counters, one share port, both features, predictor lookups free) | proved, each proof with its depth | all nine tasks pass (table below): eight proofs bounded from reset (bmc) to depth 11 and the `reach` cover run to 13; every feature case (counter saturation, a full buffer, bypass and its mismatch flush, trim, zombie release, a restore after a trim, the drains) is first reached by step 10, within every proof; no proof by induction | `make formal-ci`, `make formal` |
 | Line and branch coverage, default build | at least 90% of each | 99.7% of lines (2,381 of 2,387), 98.0% of branches (641 of 654); 99.5% and 96.7% without the listed exclusions | `make coverage` |
 | Line and branch coverage, plain build | at least 90% of each | 99.9% of lines (1,263 of 1,264), 99.7% of branches (334 of 335); 95.3% and 86.1% without the listed exclusions | `make coverage` |
-| Mutants killed by their tests | every row, at most two waived | 56 of 61 killed on this release's RTL, 55 of them in one passing run of `.ci/run` and M28, which joined CI after it, by its test in a run of its own; in an earlier run M44, M46 and M68 had no result because their testbench build ran past the build time-out, M61, M62 and M71 by the tests they name since their first ones missed them, and M63 by the directed test written for it; M45 proved equal to the design on this release, M03 and M31 on the formal build with bypass (two rows, two-bit counters), and M03 and M31 in the other builds on earlier releases; M28, no longer equal once bypass reads its field, killed by `bypass_pairs.default.s1`; M37 and M67 waived | `make mutants-ci`, `make mutants` |
+| Mutants killed by their tests | every row, at most two waived | 56 of 61 killed on this release's RTL, all in one passing run of `.ci/run`; in an earlier run M44, M46 and M68 had no result because their testbench build ran past the build time-out, M61, M62 and M71 by the tests they name since their first ones missed them, and M63 by the directed test written for it; M45 proved equal to the design on this release, M03 and M31 on the formal build with bypass (two rows, two-bit counters), and M03 and M31 in the other builds on earlier releases; M28, no longer equal once bypass reads its field, killed by `bypass_pairs.default.s1`; M37 and M67 waived | `make mutants-ci`, `make mutants` |
 | Routed and synthesized netlists equal to the RTL, RAM macros at their pins | proved | both proved equal on this release's RTL | `make pnr`, `make equiv` |
 | Planted faults caught by the harness | every row | 10 of 10 (P01 to P10; P08 by the reference model only) | `make planted` |
 
@@ -204,11 +204,10 @@ runs the rest. Each check writes its own log, and a lane's logs are
 printed when the lane ends. The run closes with a table of the checks and their times and a line
 `checks: N passed, N failed`, and it fails when any check fails or runs
 past 90 minutes. On a clean clone of this release with an empty HOME it
-passed all seven checks (the programs and the six) in 17 min 3 s of wall
-clock on eight cores: test 15 min 5 s (274 of 278 pass, the 4 others
-listed), coverage 17 min, formal-ci 12 min, mutants 15 min 40 s (55 rows
-killed; M28 by its test in a run of its own before it joined CI) and lint
-3 min 17 s.
+passed all seven checks (the programs and the six) in 12 min 53 s of wall
+clock on eight cores: test 11 min 2 s (274 of 278 pass, the 4 others
+listed), coverage 12 min 50 s, formal-ci 8 min 48 s, mutants 11 min 48 s
+(56 rows killed) and lint 2 min 24 s.
 
 ## Layout
 
