@@ -396,6 +396,17 @@ def run_tests(tree, out, labels, timeout, build_jobs):
     return outcome
 
 
+# A copy and its build take about 300 MB, so only the logs are kept once a row is judged.
+def drop_builds(tree, build):
+    shutil.rmtree(tree, ignore_errors=True)
+    for path in build.iterdir():
+        if path.name not in ("mutant_run.log", "test"):
+            if path.is_dir():
+                shutil.rmtree(path, ignore_errors=True)
+            else:
+                path.unlink(missing_ok=True)
+
+
 def judge(root, work, row, timeout, build_jobs):
     tree = work / row["id"] / "src"
     copy_tree(root, tree)
@@ -404,7 +415,9 @@ def judge(root, work, row, timeout, build_jobs):
         return "no verdict", problem
     # A mutant that does not build leaves its test without a binary, which is no kill.
     label = row["test"]
-    status, reason = run_tests(tree, work / row["id"] / "build", [label], timeout, build_jobs)[label]
+    build = work / row["id"] / "build"
+    status, reason = run_tests(tree, build, [label], timeout, build_jobs)[label]
+    drop_builds(tree, build)
     if status == "PASS":
         return "survived", ""
     if reason.startswith("missing binary"):
