@@ -81,6 +81,7 @@ module rmr_share_buffer_tb;
 
     localparam int K = int'(rmr_share_ports(Cfg));
     localparam int CountBits = int'(rmr_count_bits(Cfg));
+    localparam int RootLabels = 1 << 16;  // above every tag, so labels never meet tags
 
     // SHARE REQUESTS
     // The stimulus offers shares slot by slot, as the pipeline sees them. They are grouped by
@@ -92,14 +93,17 @@ module rmr_share_buffer_tb;
     logic [W-1:0][PregBits-1:0] req_tag;
     logic [W-1:0] req_bypass;
     logic [W-1:0] req_cut;  // root without a port, never offered
-    int req_port[W];
+    int req_root[W];  // requests with one label form one root
+    int req_port[W];  // root number less one, the port of the root
+    int req_target[W];  // port that offers the request, its own or the one it joins
+    int req_rank[W];  // rank in the joined order of the target, from 1
 
     // DUT
     logic [K-1:0] share_valid;
     logic [K-1:0] share_fp;
     logic [K-1:0][PregBits-1:0] share_preg;
     logic [K-1:0] share_new;
-    logic [K-1:0] share_joined;  // ports here name distinct registers
+    logic [K-1:0] share_joined;  // names the register of a lower port
     logic [K-1:0][PregBits-1:0] share_tag;
     logic [K-1:0][CountBits-1:0] share_count;
     logic [K-1:0][W-1:0] share_capture;
@@ -287,6 +291,22 @@ module rmr_share_buffer_tb;
     int bypass_frees;
     int renamed_allocations;  // a new entry stores a final name apart from its early one
     int capture_past_decline;  // a capture keeps a slot declined at or before the branch
+    int joined_groups;  // groups completing with a joined port
+    int joined_matched;  // joined register with an entry
+    int joined_allocated;  // joined register that the group allocates
+    int joined_unmatched;  // joined register from the map without an entry
+    int joined_multi_rank;  // the target and its joining port each offer two or more ranks
+    int joined_three_roots;
+    int joined_bypass;  // bypass rank past the target's own shares
+    int joined_out_of_order;  // a slot declined while a younger slot of its register is accepted
+    int joined_saturated;
+    int joined_full;
+    int joined_commit;  // a commit of the joined register in the same cycle
+    int joined_capture_gap;  // a capture mask over the joined order that is not the lowest ranks
+    int joined_restores;  // a restore of a snapshot that a joined group captured
+    int joined_restore_next;  // the same in the cycle after the capture
+    bit snap_joined[Snapshots];
+    int snap_cycle[Snapshots];
 
     function automatic int draw(int bound);
       rng = rng ^ (rng << 13);
@@ -395,13 +415,15 @@ module rmr_share_buffer_tb;
           int entry;
           bit full;
           bit saturated;
+          // The shares of one register are taken by root number, and in slot order within a
+          // root. The register's earliest slot belongs to its lowest-numbered root.
           tag   = tag_of(req_fp[i], req_preg[i]);
           first = i;
           rank  = 1;
-          for (int j = 0; j < i; j++) begin
-            if (req_valid[j] && tag_of(req_fp[j], req_preg[j]) == tag) begin
-              if (first == i) first = j;
-              rank++;
+          for (int j = 0; j < W; j++) begin
+            if (j != i && req_valid[j] && tag_of(req_fp[j], req_preg[j]) == tag) begin
+              if (j < first) first = j;
+              if (req_port[j] < req_port[i] || (req_port[j] == req_port[i] && j < i)) rank++;
             end
           end
           entry = req_new[i] ? -1 : find_live(tag);
@@ -706,14 +728,16 @@ module rmr_share_buffer_tb;
       end
     endfunction
 
+    // The pipeline reads no answer of a joined port, so only the ports that offer are checked.
     function automatic void check_outputs();
       for (int p = 0; p < K; p++) begin
         int accepted;
         int first;
         accepted = 0;
         first = -1;
+        if (share_joined[p]) continue;
         for (int i = 0; i < W; i++) begin
-          if (req_valid[i] && req_port[i] == p) begin
+          if (req_valid[i] && req_target[i] == p) begin
             if (first < 0) first = i;
             if (!x_decline[i]) accepted++;
           end
@@ -733,6 +757,20 @@ module rmr_share_buffer_tb;
                p,
                share_full[p],
                x_decline[first] && !x_saturated[first]
+               ));
+        end
+      end
+      // Each slot takes the answer of its target at its joined rank
+      for (int i = 0; i < W; i++) begin
+        if (req_valid[i] && share_accept[req_target[i]][req_rank[i]-1] !== !x_decline[i]) begin
+          fail($sformatf(
+               "slot %0d (root %0d, rank %0d of port %0d) accepted %b, expected %b",
+               i,
+               req_port[i] + 1,
+               req_rank[i],
+               req_target[i],
+               share_accept[req_target[i]][req_rank[i]-1],
+               !x_decline[i]
                ));
         end
       end
@@ -759,13 +797,14 @@ module rmr_share_buffer_tb;
 
     // STIMULUS
     function automatic void drive_idle();
-      req_valid     = '0;
-      req_fp        = '0;
-      req_preg      = '0;
-      req_new       = '0;
-      req_tag       = '0;
-      req_bypass    = '0;
-      req_cut       = '0;
+      req_valid  = '0;
+      req_fp     = '0;
+      req_preg   = '0;
+      req_new    = '0;
+      req_tag    = '0;
+      req_bypass = '0;
+      req_cut    = '0;
+      for (int i = 0; i < W; i++) req_root[i] = -1;
       share_valid   = '0;
       share_fp      = '0;
       share_preg    = '0;
@@ -830,12 +869,20 @@ module rmr_share_buffer_tb;
       recovering   = 1'(draw(2));
     endfunction
 
+    // Shares of one register set this way form one root
     function automatic void set_share(int port, int tag, bit is_new);
       req_valid[port] = 1'b1;
       req_fp[port]    = tag[PregBits];
       req_preg[port]  = PregBits'(tag);
       req_new[port]   = is_new;
       req_tag[port]   = PregBits'(tag);
+      req_root[port]  = tag;
+    endfunction
+
+    // A share of a root of its own, which may name the register of another root
+    function automatic void set_root(int port, int tag, bit is_new, int label);
+      set_share(port, tag, is_new);
+      req_root[port] = RootLabels + label;
     endfunction
 
     // The final name of a register the group allocates, for every share of it
@@ -855,30 +902,34 @@ module rmr_share_buffer_tb;
     endfunction
 
     // PORTS
-    // Requests are grouped by register, numbered in slot order of their first share, and the
-    // roots past K are cut and never offered, as the pipeline does. The count, the capture count
-    // and the bypass flag of each port come from its requests.
+    // Roots are numbered in slot order of their first share, and the roots past K are cut and
+    // never offered, as the pipeline does. A port that names the register of a lower port joins
+    // the lowest such port. The target offers the shares of both, its own first and then those of
+    // the joining ports in port order, and the capture and bypass ranks are masks over that order.
+    // A joining port keeps its register and its own count, and offers no capture or bypass rank.
     function automatic void form_ports();
-      int roots[$];
+      int labels[$];
+      int target[K];
       share_valid   = '0;
       share_fp      = '0;
       share_preg    = '0;
       share_new     = '0;
+      share_joined  = '0;
       share_tag     = '0;
       share_count   = '0;
       share_capture = '0;
       share_bypass  = '0;
       for (int i = 0; i < W; i++) begin
-        req_port[i] = -1;
+        req_port[i]   = -1;
+        req_target[i] = -1;
+        req_rank[i]   = 0;
         if (req_valid[i]) begin
-          int tag;
-          tag = tag_of(req_fp[i], req_preg[i]);
-          for (int r = 0; r < roots.size(); r++) begin
-            if (roots[r] == tag) req_port[i] = r;
+          for (int r = 0; r < labels.size(); r++) begin
+            if (labels[r] == req_root[i]) req_port[i] = r;
           end
           if (req_port[i] < 0) begin
-            roots.push_back(tag);
-            req_port[i] = roots.size() - 1;
+            labels.push_back(req_root[i]);
+            req_port[i] = labels.size() - 1;
           end
           if (req_port[i] >= K) begin
             req_cut[i]    = 1'b1;
@@ -888,6 +939,8 @@ module rmr_share_buffer_tb;
           end
         end
       end
+
+      // Own fields
       for (int i = 0; i < W; i++) begin
         if (req_valid[i]) begin
           int p;
@@ -899,11 +952,41 @@ module rmr_share_buffer_tb;
             share_new[p]   = req_new[i];
             share_tag[p]   = req_tag[i];
           end
-          // Bit r - 1 of a mask stands for the request of rank r in its port
-          share_capture[p] |= W'(i <= int'(snap_slot)) << share_count[p];
-          share_bypass[p] |= W'(req_bypass[i]) << share_count[p];
           share_count[p] = share_count[p] + 1'b1;
         end
+      end
+
+      // Joins
+      for (int p = 0; p < K; p++) begin
+        target[p] = p;
+        for (int q = p - 1; q >= 0; q--) begin
+          if (share_valid[p] && share_valid[q] && share_fp[q] == share_fp[p]
+              && share_new[q] == share_new[p] && share_preg[q] == share_preg[p]) begin
+            target[p] = q;
+          end
+        end
+        share_joined[p] = target[p] != p;
+      end
+
+      // Joined order
+      for (int t = 0; t < K; t++) begin
+        int rank;
+        rank = 0;
+        if (!share_valid[t] || share_joined[t]) continue;
+        for (int p = t; p < K; p++) begin
+          if (!share_valid[p] || target[p] != t) continue;
+          for (int i = 0; i < W; i++) begin
+            if (req_valid[i] && req_port[i] == p) begin
+              // Bit r - 1 of a mask stands for rank r
+              share_capture[t] |= W'(i <= int'(snap_slot)) << rank;
+              share_bypass[t] |= W'(req_bypass[i]) << rank;
+              rank++;
+              req_target[i] = t;
+              req_rank[i]   = rank;
+            end
+          end
+        end
+        share_count[t] = CountBits'(rank);
       end
     endfunction
 
@@ -1008,10 +1091,13 @@ module rmr_share_buffer_tb;
       end
     endfunction
 
+    // A share either joins a root of the group or starts a root. A new root may name the register
+    // of another root, as two architectural registers mapped to one shared register do, or a
+    // bypass value register that a move also reaches.
     function automatic void choose_shares();
       int requests;
-      int tags[$];
-      bit news[$];
+      int root_tag [$];
+      bit root_new [$];
       if (!after_reset && !chance(share_percent())) return;
       requests = 1 + draw(W);
       for (int k = 0; k < requests; k++) begin
@@ -1021,11 +1107,14 @@ module rmr_share_buffer_tb;
         port = draw(W);
         if (req_valid[port]) continue;
         is_new = 1'b0;
-        if (tags.size() > 0 && chance(35)) begin
+        if (root_tag.size() > 0 && chance(35)) begin
           int pick;
-          pick = draw(tags.size());
-          tag = tags[pick];
-          is_new = news[pick];
+          pick = draw(root_tag.size());
+          set_root(port, root_tag[pick], root_new[pick], pick);
+          continue;
+        end
+        if (root_tag.size() > 0 && chance(K > 1 ? 30 : 0)) begin
+          tag = root_tag[draw(root_tag.size())];
         end else if (phase == 4 || chance(55)) begin
           int entry;
           entry = (phase == 4) ? ((m_valid[0]) ? 0 : live_entry()) : live_entry();
@@ -1036,25 +1125,27 @@ module rmr_share_buffer_tb;
         end
         if (tag < 0) continue;
         if (find_live(tag) < 0) begin
-          // A register without an entry keeps one new flag for all its requests.
-          for (int t = 0; t < tags.size(); t++) begin
-            if (tags[t] == tag) is_new = news[t];
+          // A register without an entry keeps one new flag for all its roots
+          for (int t = 0; t < root_tag.size(); t++) begin
+            if (root_tag[t] == tag) is_new = root_new[t];
           end
         end else begin
           is_new = 1'b0;
         end
-        tags.push_back(tag);
-        news.push_back(is_new);
-        set_share(port, tag, is_new);
+        root_tag.push_back(tag);
+        root_new.push_back(is_new);
+        set_root(port, tag, is_new, root_tag.size() - 1);
       end
       choose_finals();
-      // At most one share of a group is the bypassed load, in builds with bypass
-      // At most one share of a group is the bypassed load, in builds with bypass. Its rank in its
-      // port is free, because ports that meet on one register are joined.
+      // At most one share of a group is the bypassed load, in builds with bypass, and it is the
+      // first share of its root. A joined root puts it past the ranks of the roots below.
       if (Zombies && req_valid != '0 && chance(40)) begin
         int port;
         port = draw(W);
         while (!req_valid[port]) port = (port + 1) % W;
+        for (int j = port - 1; j >= 0; j--) begin
+          if (req_valid[j] && req_root[j] == req_root[port]) port = j;
+        end
         req_bypass[port] = 1'b1;
       end
     endfunction
@@ -1195,6 +1286,7 @@ module rmr_share_buffer_tb;
         if (chance(30)) begin
           snap_capture = 1'b1;
           snap_id = SnapBits'(draw(Snapshots));
+          snap_slot = SlotBits'(chance(50) ? W - 1 : draw(W));
         end
         model_eval();
         if (!legal_next()) begin
@@ -1207,7 +1299,7 @@ module rmr_share_buffer_tb;
 
     // DIRECTED CASES
     // Each case is a list of cycles of inputs set by hand and checked against the model.
-    localparam int DirectedCycles = 17;
+    localparam int DirectedCycles = 22;
     int directed_step;
 
     function automatic void directed_cycle(int index);
@@ -1275,6 +1367,47 @@ module rmr_share_buffer_tb;
           restore = 1'b1;
           restore_id = SnapBits'(2);
           recovering = 1'b1;
+        end
+        // Joined roots. A register the group allocates takes slots 0 and 2 in root 1 and slot 1
+        // in root 2, so the branch in slot 1 keeps ranks 1 and 3 of the joined order. A register
+        // from the map without an entry is joined the same way, wholly younger than the branch.
+        17: begin
+          set_root(0, pool_tag[4], 1'b1, 0);
+          set_root(1, pool_tag[4], 1'b1, 1);
+          set_root(2, pool_tag[4], 1'b1, 0);
+          set_root(3, pool_tag[6], 1'b0, 2);
+          set_root(4, pool_tag[6], 1'b0, 3);
+          snap_capture = 1'b1;
+          snap_id = SnapBits'(3);
+          snap_slot = SlotBits'(1);
+        end
+        18: begin
+          restore = 1'b1;
+          restore_id = SnapBits'(3);
+          recovering = 1'b1;
+        end
+        // Joined roots on an entry beside a commit of it, then at the limit, where root 2 is
+        // declined although it holds the older slots
+        19: begin
+          set_root(0, pool_tag[4], 1'b0, 0);
+          set_root(1, pool_tag[4], 1'b0, 1);
+          set_commit(2, pool_tag[4]);
+        end
+        20: begin
+          set_root(0, pool_tag[4], 1'b0, 0);
+          set_root(1, pool_tag[4], 1'b0, 1);
+          set_root(2, pool_tag[4], 1'b0, 1);
+          set_root(3, pool_tag[4], 1'b0, 0);
+          set_root(4, pool_tag[4], 1'b0, 0);
+          set_commit(0, pool_tag[4]);
+        end
+        // Three roots of one register with room for one, beside a register the group allocates
+        21: begin
+          set_root(0, pool_tag[4], 1'b0, 0);
+          set_root(1, pool_tag[4], 1'b0, 1);
+          set_root(2, pool_tag[4], 1'b0, 2);
+          set_root(3, pool_tag[8], 1'b1, 3);
+          set_root(4, pool_tag[8], 1'b1, 3);
         end
         default: ;
       endcase
@@ -1355,6 +1488,7 @@ module rmr_share_buffer_tb;
         end
       end
       if (snap_capture && dropped) capture_with_drop++;
+      observe_joined();
       if (restore) restores++;
       if (f_trim_skipped) trim_skips++;
       if (req_cut != '0) port_cuts++;
@@ -1363,6 +1497,76 @@ module rmr_share_buffer_tb;
       if (retire_valid) retires++;
       for (int l = 0; l < W; l++) begin
         if (commit_valid[l] && x_release[l]) releases++;
+      end
+    endfunction
+
+    // Joined ports of a completing group, and restores of the snapshots such groups took
+    function automatic void observe_joined();
+      if (restore) begin
+        if (snap_joined[restore_id]) joined_restores++;
+        if (snap_joined[restore_id] && snap_cycle[restore_id] + 1 == int'(cycle)) begin
+          joined_restore_next++;
+        end
+      end
+      if (snap_capture) begin
+        snap_joined[snap_id] = share_apply && share_joined != '0;
+        snap_cycle[snap_id]  = int'(cycle);
+      end
+      if (!share_apply || share_joined == '0) return;
+      joined_groups++;
+      for (int t = 0; t < K; t++) begin
+        int roots;
+        int own;
+        int entry;
+        bit multi;
+        bit saturated;
+        bit full;
+        bit out_of_order;
+        if (!share_valid[t] || share_joined[t]) continue;
+        roots = 0;
+        own = 0;
+        multi = 1'b0;
+        saturated = 1'b0;
+        full = 1'b0;
+        out_of_order = 1'b0;
+        for (int p = t + 1; p < K; p++) begin
+          int count;
+          count = 0;
+          for (int i = 0; i < W; i++) begin
+            if (req_valid[i] && req_port[i] == p && req_target[i] == t) count++;
+          end
+          if (count > 0) roots++;
+          if (count >= 2) multi = 1'b1;
+        end
+        if (roots == 0) continue;
+        for (int i = 0; i < W; i++) begin
+          if (req_valid[i] && req_port[i] == t) own++;
+          if (req_valid[i] && req_target[i] == t && x_decline[i]) begin
+            if (x_saturated[i]) saturated = 1'b1;
+            else full = 1'b1;
+            for (int j = i + 1; j < W; j++) begin
+              if (req_valid[j] && req_target[j] == t && !x_decline[j]) out_of_order = 1'b1;
+            end
+          end
+        end
+        entry = share_new[t] ? -1 : find_live(tag_of(share_fp[t], share_preg[t]));
+        if (entry >= 0) begin
+          joined_matched++;
+          if (f_commit_count[entry] > 0) joined_commit++;
+        end else if (share_new[t]) begin
+          joined_allocated++;
+        end else begin
+          joined_unmatched++;
+        end
+        if (multi && own >= 2) joined_multi_rank++;
+        if (roots >= 2) joined_three_roots++;
+        if ((share_bypass[t] >> own) != '0) joined_bypass++;
+        if (out_of_order) joined_out_of_order++;
+        if (saturated) joined_saturated++;
+        if (full) joined_full++;
+        if (snap_capture && (share_capture[t] & (share_capture[t] + 1'b1)) != '0) begin
+          joined_capture_gap++;
+        end
       end
     endfunction
 
@@ -1386,6 +1590,15 @@ module rmr_share_buffer_tb;
                partial_applies, bypass_allocs, bypass_shares);
       $display("env %0d: %0d trims held by the bypass bit, %0d early trims, %0d bypass frees", g,
                bypass_held, early_trims, bypass_frees);
+      $display(
+          "env %0d: %0d groups with joined ports, on %0d matched, %0d allocated, %0d unmatched", g,
+          joined_groups, joined_matched, joined_allocated, joined_unmatched);
+      $display("env %0d: joined %0d multi-rank, %0d three roots, %0d bypass, %0d out of slot order",
+               g, joined_multi_rank, joined_three_roots, joined_bypass, joined_out_of_order);
+      $display("env %0d: joined %0d saturated, %0d full, %0d with commit, %0d capture gaps", g,
+               joined_saturated, joined_full, joined_commit, joined_capture_gap);
+      $display("env %0d: %0d restores of joined snapshots, %0d in the cycle after capture", g,
+               joined_restores, joined_restore_next);
       require(resets >= 3 ? 1 : 0, "three resets");
       require(first_cycle_shares >= 2 ? 1 : 0, "shares applied in the first cycle after reset");
       require(grouped_allocations, "a group of shares allocating one entry");
@@ -1412,6 +1625,22 @@ module rmr_share_buffer_tb;
       require(renamed_allocations,
               "a new entry written with a final name apart from its early one");
       require(capture_past_decline, "a capture that keeps a declined slot");
+      if (K > 1) begin
+        require(joined_groups, "a group completing with a joined port");
+        require(joined_matched, "a joined register with an entry");
+        require(joined_allocated, "a joined register that the group allocates");
+        require(joined_unmatched, "a joined register from the map without an entry");
+        require(joined_multi_rank, "a target and a joining port of two or more ranks each");
+        require(joined_three_roots, "three roots of one register");
+        require(joined_out_of_order, "a joined slot declined ahead of a younger accepted one");
+        require(joined_saturated, "a joined register declined at the limit");
+        require(joined_full, "a joined register declined for a full buffer");
+        require(joined_commit, "a commit of a joined register in the same cycle");
+        require(joined_capture_gap, "a capture keeping ranks of a joined order with a gap");
+        require(joined_restores, "a restore of a snapshot that a joined group took");
+        require(joined_restore_next, "that restore in the cycle after the capture");
+        if (Zombies) require(joined_bypass, "a bypass rank on a joining port");
+      end
       if (Zombies) begin
         require(bypass_allocs, "a bypass share allocating an entry");
         require(bypass_shares, "a bypass share on a matched entry");
@@ -1472,8 +1701,26 @@ module rmr_share_buffer_tb;
       bypass_frees = 0;
       renamed_allocations = 0;
       capture_past_decline = 0;
+      joined_groups = 0;
+      joined_matched = 0;
+      joined_allocated = 0;
+      joined_unmatched = 0;
+      joined_multi_rank = 0;
+      joined_three_roots = 0;
+      joined_bypass = 0;
+      joined_out_of_order = 0;
+      joined_saturated = 0;
+      joined_full = 0;
+      joined_commit = 0;
+      joined_capture_gap = 0;
+      joined_restores = 0;
+      joined_restore_next = 0;
+      for (int s = 0; s < Snapshots; s++) begin
+        snap_joined[s] = 1'b0;
+        snap_cycle[s]  = 0;
+      end
       x_zombie_entry = -1;
-      directed_step = Directed ? 0 : -1;
+      directed_step  = Directed ? 0 : -1;
       drive_idle();
       model_reset();
       @(negedge clk);
@@ -1489,6 +1736,7 @@ module rmr_share_buffer_tb;
           check_state();
           check_reset_state();
           drive_noise();
+          for (int s = 0; s < Snapshots; s++) snap_joined[s] = 1'b0;
           after_reset = 1'b1;
           if (!in_reset) resets++;
           in_reset = 1'b1;
