@@ -188,8 +188,9 @@ Weaknesses
   its bypass are renamed as ordinary µops, and the buffer answers a port
   without its count. The choice of the trained load and store at commit
   acceptance had none either.
-- The sharing buffer's unit testbench does not drive joined ports. The
-  pipeline's assertions and the harness runs do.
+- The sharing buffer's unit testbench does not check the buffer's answers
+  on a joining port, which the pipeline never reads and neither the
+  interface specification nor the architecture defines.
 - ``make equiv-revision`` proved the rename pipeline with its share ports
   and R2 state in modules of their own equal to the pipeline before the
   split in the plain build (1,828 partitions). In the default build the

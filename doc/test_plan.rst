@@ -105,6 +105,66 @@ The simulator runs it in four states (``unit.idle_unknown.sim.s1``). Under
 Verilator (``unit.idle_unknown.vl.s1``) the unknown values become random
 ones, which checks the same traffic with random data on the idle inputs.
 
+Sharing buffer testbench
+------------------------
+
+The testbench ``dv/unit/share_buffer`` drives the buffer alone in the
+default build and at the formal sizes with move elimination alone, where it
+has one share port. Its model follows the Rules of the buffer and Declines
+sections of the interface specification, and is compared in every cycle
+with each slot's outcome, each port's answer, the commit releases, the
+trim, the zombie output, ``used_o`` and every entry's counters, bias and
+snapshot values. Random stimulus runs in phases that fill the buffer, drain
+it, recover and keep one register shared, with commits, retires, walks,
+restores, captures at random branch slots and three resets. Directed
+cycles come first in the default build.
+
+Shares are offered slot by slot, each with a root. The testbench numbers
+the roots in slot order of their first share, cuts those past the ports and
+joins a port that names the register of a lower port, as the pipeline does.
+The target offers the shares of both, its own first, with the capture and
+bypass ranks as masks over that order, and the joining port keeps its own
+count. Each slot reads its target's answer at its rank, and the model takes
+the shares of a register by root number and then by slot. The answers on a
+joining port itself are not checked, because the pipeline never reads them.
+
+The default build must reach every joined case below, or the test fails.
+Each count is of target ports in completing groups, except those of
+groups and of restores. They come from ``make test``, seed 1, and are the
+same under Verilator and the simulator (``unit.share_buffer.vl.s1``,
+``unit.share_buffer.sim.s1``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Joined case
+     - Count
+   * - groups with a joined port
+     - 4,493
+   * - on a register with an entry, new to the buffer from the map, allocated
+       by the group
+     - 3,191, 995, 361
+   * - target and joining port of two ranks or more each
+     - 158
+   * - three roots of one register
+     - 1,314
+   * - bypass rank on a joining port
+     - 728
+   * - declined at the limit, declined for a full buffer
+     - 1,557, 154
+   * - a slot declined ahead of a younger accepted slot of its register
+     - 112
+   * - a commit of the joined register in the same cycle
+     - 1,054
+   * - a capture whose kept ranks have a gap in the joined order
+     - 42
+   * - a restore of a snapshot taken by a joined group, in the next cycle
+     - 107, 5
+
+A capture never meets a restore at the buffer (its assertions and the
+pipeline keep them apart), so the restore in the cycle after the capture is
+the closest case driven.
+
 Register invariants
 -------------------
 
