@@ -87,6 +87,7 @@ int main(int argc, char** argv) {
   rmr::add_review_tests(tests);
   rmr::add_review2_tests(tests);
   rmr::add_review3_tests(tests);
+  rmr::add_review5_tests(tests);
   rmr::add_resource_tests(tests);
   rmr::add_reset_tests(tests);
   rmr::add_share_tests(tests);

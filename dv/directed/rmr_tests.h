@@ -22,6 +22,7 @@ void add_recovery_tests(std::vector<TestCase>& tests);
 void add_review_tests(std::vector<TestCase>& tests);
 void add_review2_tests(std::vector<TestCase>& tests);
 void add_review3_tests(std::vector<TestCase>& tests);
+void add_review5_tests(std::vector<TestCase>& tests);
 void add_resource_tests(std::vector<TestCase>& tests);
 void add_reset_tests(std::vector<TestCase>& tests);
 void add_share_tests(std::vector<TestCase>& tests);
