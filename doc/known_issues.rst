@@ -231,10 +231,15 @@ Weaknesses
   partitions were proved, none differed, and each partition of the decline
   outputs took about a quarter of an hour. The test, coverage and formal runs
   above ran on the split RTL.
-- A full build of the block under Verilator warns of a combinational loop
-  (UNOPTFLAT) through R1's vectors of dropped loads and eliminated moves.
-  The elaboration check finds no loop and ``make lint`` does not warn. The
-  warning was not looked into further.
+- The coverage builds of ``make coverage`` warn of a combinational loop
+  (UNOPTFLAT) through R1's vectors ``over``, ``load_dropped`` and
+  ``eliminated``. The builds of ``make test`` do not, nor does ``make
+  lint``, and the elaboration check finds no loop: each bit depends only on
+  bits of older slots, which Verilator cannot tell apart once line coverage
+  points sit between them. Splitting the three vectors by Verilator's
+  configuration file did not help, because their bit ranges are indexed by
+  loop variables. The coverage model settles the loop by iteration, which
+  costs run time only.
 - M32 and M33 now apply the same fault, because the mutant script finds a
   moved line by its text and both texts resolve to one reset line of the
   free list. The draw also keeps out only the recorded line numbers of
