@@ -38,6 +38,8 @@ const std::vector<std::string>& Corners::names() {
       "producer_same_group",      // load bypassed from an sd or fsd of its own group
       "exception_buffer_full",    // exception accepted with every buffer entry in use
       "stall_fp_regs",            // cycles in which a group waited for FP registers
+      "zombie_made",              // buffer entry left by a restore or walk with committed above referenced
+      "zombie_released",          // zombie register released, and then matched by the status free counts
   };
   return kNames;
 }

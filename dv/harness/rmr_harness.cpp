@@ -469,6 +469,8 @@ int Harness::run() {
   corners_.add("restore_counts_equal", checker_.restores_counts_equal());
   corners_.add("restore_counts_equal_early", checker_.restores_counts_equal_early());
   corners_.add("stall_fp_regs", stats_.value("stall_fp_regs_cycles"));
+  corners_.add("zombie_made", tlm_.zombies_made());
+  corners_.add("zombie_released", tlm_.zombies_released());
   for (const std::string& name : Corners::names()) stats_.count("cover_" + name, corners_.value(name));
   stats_.print(std::cout, options_);
   stats_.print_targets(std::cout, options_);

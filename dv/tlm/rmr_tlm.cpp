@@ -353,9 +353,17 @@ class TlmState {
   unsigned sized_shared_ = 0;
   uint64_t sized_eliminated_ = 0;  // kept across resets, as the events are counted
 
+  // Zombies, kept across resets. A release counts once the next exact free
+  // count at the ports agrees with the lists that hold it.
+  uint64_t zombies_made_ = 0;
+  uint64_t zombies_released_ = 0;
+  uint64_t zombies_unseen_ = 0;  // released, not yet compared with the status
+
  public:
   unsigned ideal_shared() const { return ideal_shared_; }
   uint64_t sized_eliminated() const { return sized_eliminated_; }
+  uint64_t zombies_made() const { return zombies_made_; }
+  uint64_t zombies_released() const { return zombies_released_; }
   bool any_mismatch_target = false;
   unsigned zombies(bool fp) const { return zombies_pending(fp); }
 };
@@ -412,6 +420,7 @@ void TlmState::clear_state() {
   settle_until_ = 0;
   last_commit_ = kNever;
   last_commit_before_ = kNever;
+  zombies_unseen_ = 0;
 }
 
 // The cycle held back for lookahead is finished first, with a reset cycle
@@ -971,6 +980,9 @@ void TlmState::check_status(const Cycle& c) {
            << " zombies not yet released), seen " << c.status.int_free << " " << c.status.fp_free << " "
            << c.status.rows_used;
       fail(t, text.str());
+    } else {
+      zombies_released_ += zombies_unseen_;
+      zombies_unseen_ = 0;
     }
   }
   const bool busy = commit_busy(t);
@@ -1667,6 +1679,7 @@ void TlmState::apply_releases(uint64_t t) {
     if (state.live != 0) fail(t, "model: a zombie register has a live mapping");
     state.entry = -1;
     list(entry.fp).append(entry.preg, t + kReleaseToAlloc - kCommitToRelease);
+    zombies_unseen_++;
     entry = Entry{};
     zombie = -1;
   };
@@ -1797,6 +1810,7 @@ void TlmState::settle_undone(uint64_t t) {
       if (state.live != 0) fail(t, "model: an entry becomes a zombie while its register has a live mapping");
       entry.zombie = true;
       entry.zombie_from = t + 1;
+      zombies_made_++;
     }
   }
 }
@@ -2177,6 +2191,8 @@ uint64_t Tlm::groups_checked() const { return state_->groups_checked; }
 unsigned Tlm::zombies_pending(bool fp) const { return state_->zombies(fp); }
 unsigned Tlm::ideal_shared() const { return state_->ideal_shared(); }
 uint64_t Tlm::sized_eliminated() const { return state_->sized_eliminated(); }
+uint64_t Tlm::zombies_made() const { return state_->zombies_made(); }
+uint64_t Tlm::zombies_released() const { return state_->zombies_released(); }
 void Tlm::allow_any_mismatch_target(bool allow) { state_->any_mismatch_target = allow; }
 
 }  // namespace rmr

@@ -32,6 +32,10 @@ class Tlm {
   // buffer's ShareEntries and CounterBits, each register keeping its entry
   // only while two or more of its mappings are live.
   uint64_t sized_eliminated() const;
+  // Buffer entries that became zombies, and zombie registers released and
+  // then matched by the free counts in status_o.
+  uint64_t zombies_made() const;
+  uint64_t zombies_released() const;
 
   // The specification lets a mismatch flush name only a bypassed load. A
   // build without bypass can reach the mismatch recovery only by naming some
