@@ -60,7 +60,7 @@ SPIKE_ISA     := rv64imfd_zicsr_zifencei
 SPIKE         := $(shell $(PYTHON) -c "import os, riscv; \
   print(os.path.join(os.path.dirname(riscv.__file__), 'data', 'bin', 'spike'))" 2>/dev/null)
 RANDOM_SEEDS  := 1 2 3 4
-PROGRAMS      := alu_branch moves move_calls move_loop move_pressure store_reload sort checksum dkernel $(addprefix rand_,$(RANDOM_SEEDS))
+PROGRAMS      := alu_branch moves move_calls move_loop move_pressure store_reload squash_reload sort checksum dkernel $(addprefix rand_,$(RANDOM_SEEDS))
 STARTUP       := $(CASES)/crt0.S $(CASES)/link.ld dv/scripts/check_insns.py
 
 RUNNER = $(PYTHON) dv/scripts/run_tests.py --out $(OUT) --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \

@@ -367,9 +367,22 @@ them stays at zero.
    * - ``stall_fp_regs``
      - a cycle raises ``stall_fp_regs``
      - ``stall_fp_random``, ``plain_stall_fp_random``
+   * - ``zombie_made``
+     - a restore or walk step leaves a buffer entry with ``committed``
+       above its new ``referenced``, as the reference model follows it
+     - ``zombie_squash_reload``
+   * - ``zombie_released``
+     - the reference model puts a zombie's register back on its list, and
+       the next exact comparison of ``int_free`` and ``fp_free`` with its
+       lists agrees
+     - ``zombie_squash_reload``, ``mismatch_full_rob_dkernel``
 
 The producer by address is the harness's own, so a prediction of another
-producer is not told apart. The directed tests that aim at the same corners
+producer is not told apart. The two zombie points are counted by the
+reference model, whose free lists and entries are compared with
+``int_free``, ``fp_free`` and ``share_used`` in every cycle away from
+recoveries. A zombie released during a recovery is counted at the first
+comparison after it. The directed tests that aim at the same corners
 (``share_chain_past_saturation``, ``share_restore_between_move_and_redefinition``,
 ``bypass_width_mismatch``, ``share_fsgnj_s_no_move``,
 ``bypass_producer_committed``, ``bypass_pairs``,
@@ -722,6 +735,17 @@ ld in one group. Each group has at most one store, because commit trains
 one store per request. The rest of the program keeps its spills, struct
 copies, narrow stores read back wide and loads after loads.
 
+Zombies come only from bypassed loads, and few of the runs above make them.
+``squash_reload.S`` is a loop of 600 passes of four groups. The first
+stores two integer registers and one FP register and then overwrites all
+three, and each later group opens with the reload of one of those stores.
+A bypassed reload therefore shares a register whose other mapping has
+already ended, so an exception or a mismatch flush that squashes the reload
+after the overwrite has committed leaves a zombie. ``zombie_squash_reload``
+runs it with exceptions, injected mismatches sent late, mispredicts and
+groups cut only at taken branches, and requires both zombie cover points.
+On seed 45 it makes and releases 82 zombies (``make test``).
+
 .. list-table::
    :header-rows: 1
 
@@ -736,6 +760,10 @@ copies, narrow stores read back wide and loads after loads.
    * - ``bypass_recovery_store_reload``, ``bypass_pressure_store_reload``
      - bypasses with mispredicts, exceptions, injected mismatches,
        backpressure and row pressure
+   * - ``zombie_squash_reload``
+     - bypassed reloads squashed after the overwrite of their store's data
+       register has committed, each leaving a zombie that is released
+       through an idle commit lane
    * - ``bypass_pairs``
      - sd to ld a row apart, sd to ld in one group, ld to ld and fsd to
        fld, each bypassed from its own producer after training
