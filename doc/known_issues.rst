@@ -141,15 +141,6 @@ Targets missed
 Failing tests
 -------------
 
-- ``review_joined_bypass_leaves_flight`` and
-  ``review_joined_bypass_commit_in_r1`` fail. A move of x1 precedes a load
-  whose predicted producer stores x1, so the two roots join on x1's
-  register. When the store is committed while the load's group is in R1 or
-  R2, the bypass fails the flight test, but the joined port still offers
-  the shares of the load and of the move that reads it. The assertion
-  ``a_port_count`` fires, and without assertions the register keeps an
-  entry after its last mapping is overwritten, so it leaks. With the load
-  before the move, or without the move, the case passes.
 - ``review_store_data_through_declined_move`` fails. A move of a register at
   the limit is declined and takes a new register, which a store of the same
   group then holds as its data. The specification gives the load bypassed

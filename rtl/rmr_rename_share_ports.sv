@@ -153,7 +153,9 @@ module rmr_rename_share_ports
   // A port that names the register of a lower live port joins the lowest
   // such port, and its shares rank after those of the ports below it that
   // go to the same target. The buffer sees one port per register, whose
-  // snapshot and bypass ranks are masks over the joined order.
+  // snapshot and bypass ranks are masks over the joined order. Only a live
+  // port joins, because a bypass whose producer left flight keeps its port
+  // fields and would otherwise add its shares to the target's count.
   always_comb begin
     for (int p = 0; p < K; p++) begin
       for (int r = 0; r < W; r++) begin
@@ -162,7 +164,7 @@ module rmr_rename_share_ports
       port_meets[p] = '0;
       joins[p]      = '0;
       for (int q = 0; q < p; q++) begin
-        port_meets[p][q] = port_live[q] && share_fp_o[q] == share_fp_o[p]
+        port_meets[p][q] = port_live[p] && port_live[q] && share_fp_o[q] == share_fp_o[p]
                         && share_new_o[q] == share_new_o[p]
                         && (share_new_o[p] ? pick_slot[q] == pick_slot[p]
                                            : share_preg_o[q] == share_preg_o[p]);
