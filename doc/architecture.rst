@@ -220,22 +220,32 @@ of ``CounterBits``. A register with no entry is singly mapped.
 The rename side has K ports, K = min(``SharePorts``, W), with
 ``SharePorts`` = 4 in the default build. A port carries one root register
 of the group in R2: its class and number, whether the group allocates it,
-its final tag, the number of shares it offers, a mask of the ranks that lie
-at or before the branch of a snapshot taken by the group, and a mask with
-the rank of the bypassed load. No two ports of a cycle name one register, so an
-entry is hit by at most one port and no pairwise grouping is needed.
+its final tag, the number of shares it offers, a joined bit, a mask of the
+ranks that lie at or before the branch of a snapshot taken by the group,
+and a mask with the rank of the bypassed load. Two ports of a cycle can
+name one register (see Move elimination). The pipeline then marks every
+port of that register but the lowest as joined, and the lowest offers the
+shares of all of them, with its count, ranks and masks taken over the
+joined order. A joined port takes part in the match, which keeps the late
+join off the match, but never updates or allocates an entry. Each entry is
+therefore updated by at most one port, and the buffer needs no pairwise
+grouping of its own.
 
-Each port is compared with every entry. A port that matches an entry gets
-min(count, headroom) accepted shares, where the headroom is the complement
-of ``referenced`` because the limit is all ones. A port that matches none
-needs a new entry. New registers are ranked in port order, the k-th takes
-the k-th entry free at the start of the cycle, and its shares are all
-accepted (none when no entry is free at its rank). The order of the free
-entries comes from the registered valid and zombie bits alone. The buffer
-returns the accepted count of each port, and the pipeline declines a slot
-whose rank in its root exceeds that count. The entry adds the accepted
-count, or takes the count on allocation, when the group completes. Both
-outcomes are formed and the late apply selects last.
+Each port is compared with every entry. The buffer answers each port with
+a thermometer of the ranks that would be accepted, whatever the port's
+count. A port that matches an entry gets the ranks up to the entry's
+headroom, which is the complement of ``referenced`` because the limit is
+all ones. A port that matches none and is not joined needs a new entry.
+New registers are ranked in port order, and the k-th takes the k-th entry
+free at the start of the cycle. Its answer holds every rank up to the
+limit, or none when no entry is free at its rank, in which case the port's
+full bit is raised. The order of the free entries comes from the
+registered valid and zombie bits alone. Each answer is formed per entry
+from registered counters, so the match only steers an AND-OR and the
+count stays off it. The pipeline reads the answer at the ranks it offers
+(see Move elimination). When the group completes, the entry adds the
+ranks of the answer that lie within the port's count, or takes the count
+on allocation. Both outcomes are formed and the late apply selects last.
 
 The walk's decrements use the same K ports with a count each, because the
 pipeline is empty during a recovery. The six commit lanes have match ports
@@ -300,21 +310,35 @@ target offers the sum. The snapshot and bypass ranks go to the buffer as
 masks over the joined order, and the buffer keeps the accepted ranks that
 a mask holds. A register allocated by the group has one early name,
 whichever root reaches it, and distinct slots have distinct early names,
-so the compare finds every such case. The compares and shifts use early
+so the compare finds every case in which two roots reach one register
+with every move on their way kept. The compares and shifts use early
 values and run beside the buffer's match. Joining instead of declining
 keeps ``move_calls.c`` at every move eliminated, where swaps and argument
 moves often reach one register under two names.
 
-A slot is declined when its rank exceeds its port's accepted count, or when
-its port was not offered. Each slot that can take a register has W + 1
-candidates, the window entry at its rank plus each count of declines below
-it, formed early in ``rmr_rename_r2``. The declines pick one late, so a
-declined move takes a register in slot order in the same cycle, the later
-allocations of its class move up by one, and an operand whose chain passed a
-declined move reads the youngest such move's register. The pops are the
-early count plus the declines, which the free lists take through a late
-one-hot select. The register stall reserves one register for each offered
-share and bypassed load, so the window always covers the declines.
+Two cases differ from the final registers, and the interface
+specification states the outcome of both. Only a live port joins, so a
+bypass whose producer fails the flight test in R2 adds neither its count
+nor its ranks to the target, although its port fields were registered in
+R1. A bypass whose producer is a store of the group, with its data read
+through moves of the group, names the early register of those moves' root
+and joins that root, even when the buffer declines a move and the store's
+data becomes the move's new register. The bypass then ranks after the
+declined move and is declined with it. Joining it on the final register
+instead would need the declines before the port register and a second
+match, which R2's decline path cannot take.
+
+A slot is declined when the answer of its target port does not hold its
+rank in the joined order, or when its port was not offered. Each slot that
+can take a register has W + 1 candidates, the window entry at its rank plus
+each count of declines below it, formed early in ``rmr_rename_r2``. The
+declines pick one late, so a declined move takes a register in slot order
+in the same cycle, the later allocations of its class move up by one, and
+an operand whose chain passed a declined move reads the youngest such
+move's register. The pops are the early count plus the declines, which the
+free lists take through a late one-hot select. The register stall reserves
+one register for each offered share and bypassed load, so the window always
+covers the declines.
 
 The map table keeps no hints, and R1 reads no free-entry count.
 
@@ -795,16 +819,16 @@ chosen for a restore.
        committed. It starts from the current tail, so rows a branch walk
        has already undone are not subtracted again.
 
-The walk and the exception share walk give shares back through the
-buffer's K ports. A row never holds shares of more than K registers,
-because its group offered at most K roots and a port never names the
-register of another. The recovery unit groups the shares of the walked row
+The walk and the exception share walk give shares back through the buffer's
+K ports. A row never holds shares of more than K registers, because its
+group offered at most K roots, and roots that named one register were
+joined on one port. The recovery unit groups the shares of the walked row
 by register with pairwise compares of the slots' registers and share flags,
 numbers the registers in slot order of their first share, and sends each
 with the count of its squashed shares on its own port. An assertion checks
 the bound of K registers per row. The compares are made a cycle ahead, on
-the row that the rename log reads into its walk register, and only their
-15 result bits are registered beside the row. The numbering, the port
+the row that the rename log reads into its walk register, and only their 15
+result bits are registered beside the row. The numbering, the port
 registers and the counts of the slots still to be undone are formed in the
 walk cycle, which keeps the read-ahead cycle (next row, log read, share
 flags) to one compare more than before.

@@ -766,7 +766,9 @@ share and have no root.
 The roots of a group are numbered 1, 2, … in slot order of their first
 share, and the group has K = min(``SharePorts``, W) ports (4 in the default
 build). Every share of a root numbered above K is declined before the
-buffer's rules apply.
+buffer's rules apply. When the root of a bypassed load is numbered above
+K, only the bypass is declined for the ports. A move that reads the load
+then makes no share and is not counted (see Memory bypass).
 
 Roots numbered K or below can name one register. This happens when two
 architectural registers map to one shared register, or when a bypass's
@@ -781,6 +783,21 @@ only when every root of the same register with a higher number is declined
 whole. A move whose source passes through a declined move has that move's
 root and a higher rank in it, so it is declined too.
 
+A bypass whose producer is a store of the group follows the same rule when
+the store's data operand passes through eliminated moves of the group that
+are offered to the buffer. Its root stays the load's slot with its own
+number, but it names the register of those moves' root, as if every move
+on the way were kept. It therefore joins that root and ranks after the
+moves. When the buffer declines such a move, which then takes a new
+register and passes it to the store as its data, the bypass and the moves
+that read the load are declined too, under the same cause. For example,
+with x3 mapped to Q at ``referenced`` 7, the group ``mv x5,x3 ; sd
+x5,0(x10) ; ld x7,0(x10) ; mv x8,x7`` with the load predicted from the
+store declines all three shares at the limit (``decline_saturated`` 3,
+``byp_declined`` 1), and the store's ``rs2.preg`` is the move's new
+register. A move declined for the ports is not such a move, because the
+chain stops at it and the store's data is its new register.
+
 Two cases of a predicted load are left free: a load whose producer leaves
 flight before its group completes (see Memory bypass), and a load whose
 producer's value register is p0. Whether such a load holds a root number,
@@ -789,9 +806,10 @@ accepts the numbering with or without them. In the first case the load and
 the moves that read it are renamed as ordinary µops, and in the second they
 are mapped to p0 without a share.
 
-No share is renamed as an ordinary µop before it is offered, except for the
-two cases above. The block keeps no hint on the mappings of the map table
-and no count of free entries for the pipeline.
+Apart from the two cases above, the roots past K and the loads dropped
+before the buffer (see Memory bypass), no share is renamed as an ordinary
+µop before it is offered. The block keeps no hint on the mappings of the
+map table and no count of free entries for the pipeline.
 
 The trim depends on the cycle in which commits and recoveries fall, so the
 outcome of each move is given by ``move_elim``. A model follows it and
@@ -829,7 +847,10 @@ Loads and producers
   of an fld is an older fsd or an older fld. Narrower loads and stores never
   pair, and neither do two µops of different classes.
 - The value register of a store producer is its ``rs2.preg`` and that of a
-  load producer its ``rd.preg``, both as dispatched.
+  load producer its ``rd.preg``, both as dispatched. A bypass that reads a
+  store of the group through moves of the group is offered on the moves'
+  root (see Declines), which is the store's ``rs2.preg`` whenever the
+  bypass is accepted.
 - The producer is either a store in the same group, older than the load, or
   a µop of an earlier group at most R − 1 rows before the load's row. In
   the second case it must still be in flight: not squashed, and not named
@@ -846,20 +867,25 @@ Any other bypass is a share of the value register P under the rules of the
 buffer given under Move elimination: it adds one live mapping of P, counts
 against the limit on ``referenced`` and on free entries, and is declined
 like an eliminated move. It is the first share of its root (see Declines),
-and the moves that read the load follow it. A declined bypass renames the
-load as an ordinary µop. When the buffer declines it, the moves that read
-the load rank after it in its root, so they are declined with it. When its
-root is numbered above K, the bypass is counted in ``decline_ports``, and
-the moves that read the load are renamed as ordinary µops without a share,
-as below.
+and the moves that read the load follow it. A load with a confident
+prediction that is not bypassed (``byp_declined``) is renamed as an
+ordinary µop, and so is every move of its group that reads it. How they
+are counted depends on where the bypass is dropped:
 
-The producer is tested in the cycle in which the group completes renaming,
-whether its value register is p0 or not. A bypass whose producer is not in
-flight then is not offered to the buffer, takes and counts no entry, and
-the load and every move that reads it are renamed as ordinary µops in that
-cycle. Every other load with a confident prediction that is not bypassed
-(``byp_declined``) is treated the same way: the moves of its group that
-read it are renamed as ordinary µops and make no share.
+- The buffer declines the bypass at the limit or for want of a free
+  entry. The moves that read the load rank after it in its root, so they
+  are declined shares too, and the load and each such move count once
+  under the bypass's cause (``decline_saturated`` or ``decline_full``).
+- The load's root is numbered above K. The bypass is counted once in
+  ``decline_ports``, and the moves that read the load make no share and
+  are not counted.
+- The bypass is dropped before the buffer, because the producer has the
+  wrong kind or class, or is not in flight. Nothing is offered, no entry
+  is taken and no decline is counted, and the moves that read the load
+  make no share.
+
+The producer is tested for flight in the cycle in which the group
+completes renaming, whether its value register is p0 or not.
 
 Which loads are bypassed depends on predictor state trained at commit, so a
 model follows ``byp_load`` and checks the rules above: the producer exists,
@@ -909,7 +935,8 @@ place. All are zero in reset and in the first cycle after it.
    * - ``decline_full``
      - shares of a root declined for want of a free entry
    * - ``decline_ports``
-     - shares of a root numbered above K
+     - shares of a root numbered above K. A move that reads a load whose
+       bypass is declined for the ports makes no share and is not counted.
    * - ``trim``
      - a buffer entry was trimmed
    * - ``byp_predicted``

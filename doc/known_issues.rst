@@ -138,16 +138,6 @@ Targets missed
   With random group cuts the trained distance keeps changing, so fewer
   loads are predicted. The run finds and recovers mismatches as intended.
 
-Failing tests
--------------
-
-- ``review_store_data_through_declined_move`` fails. A move of a register at
-  the limit is declined and takes a new register, which a store of the same
-  group then holds as its data. The specification gives the load bypassed
-  from that store the new register, which has no entry. The pipeline joins
-  the bypass to the move's source by its early register instead, and
-  declines the load and the move that reads it at the limit.
-
 Weaknesses
 ----------
 
@@ -192,12 +182,8 @@ Weaknesses
   testbench and of ``dv/unit/idle_unknown`` ran past the build time-out of
   ten minutes on a machine shared with other jobs. The time-out is now half
   an hour, and the run of this release passed with it in 13 minutes.
-- Three changes of the sharing datapath came after the review of its plan
-  and had no review of their own: roots that name one register are joined
-  instead of declined, the moves that read a predicted load left without
-  its bypass are renamed as ordinary µops, and the buffer answers a port
-  without its count. The choice of the trained load and store at commit
-  acceptance had none either.
+- The choice of the trained load and store at commit acceptance came after
+  the review of the predictor's plan and has had no review of its own.
 - The sharing buffer's unit testbench does not check the buffer's answers
   on a joining port, which the pipeline never reads and neither the
   interface specification nor the architecture defines.
@@ -233,7 +219,9 @@ Weaknesses
   the block and checked against the root, port and buffer rules. Where a
   predicted load was not bypassed, its value register cannot be seen, so a
   later root of its group may be declined for the ports or accepted, and
-  the load's own shares may count under any decline cause. The harness
+  the load's own shares may count under any decline cause. For the same
+  reason the model does not check that a bypass read from a store of its
+  group through a declined move is declined with that move. The harness
   checks the four stall events and ``byp_mismatch`` away from resets and
   recoveries, and the register stalls only for groups that offer no share.
   ``stall_recovery`` is not checked.

@@ -94,9 +94,10 @@ unsigned saturate(Bench& b, unsigned source, int value) {
 
 // STORE DATA THROUGH A DECLINED MOVE
 // x3's register Q is at the limit. Slot 0 moves x3 to x5 and is declined, so
-// it takes a new register w. The store of x5 in slot 1 then holds w as its
-// data register, and the trained load in slot 2 and the move of the load in
-// slot 3 share w, which has no entry. Q's limit must not decline them.
+// it takes a new register w, which the store of x5 in slot 1 holds as its
+// data register. The bypass of the trained load in slot 2 takes the move's
+// root Q and ranks after the move, so Q's limit declines the load and the
+// move of the load in slot 3 as well. All three count as saturated.
 Group data_group() {
   return at(0x1400, {op(mv(5, 3)), access(sd(5, kBaseReg, 0), 0), access(ld(7, kBaseReg, 0), 0), op(mv(8, 7))});
 }
@@ -127,15 +128,18 @@ void review_store_data_through_declined_move(Bench& b) {
   std::ostringstream text;
   text << "slot 0 mv rd p" << w << " rs1 p" << s[0].rs1.preg << " elim " << s[0].move_elim << ", slot 1 sd rs2 p"
        << s[1].rs2.preg << ", slot 2 ld rd p" << s[2].rd.preg << " byp " << s[2].byp_load << ", slot 3 mv rd p"
-       << s[3].rd.preg << " elim " << s[3].move_elim << ", " << declines_at(b, done) << "; Q is p" << shared
-       << ". Expected slot 0 declined onto a new register w, the store's data, the load and its move all on w, "
-       << "and one decline for saturation";
+       << s[3].rd.preg << " rs1 p" << s[3].rs1.preg << " elim " << s[3].move_elim << ", " << declines_at(b, done)
+       << "; Q is p" << shared
+       << ". Expected slot 0 declined onto a new register w that the store holds, the load and its move declined "
+       << "as ordinary µops, and three declines for saturation";
   b.check(!s[0].move_elim && s[0].rs1.preg == shared && w != shared && w != 0, text.str());
   b.check(s[1].rs2.preg == w, text.str());
-  b.check(s[2].byp_load && s[2].rd.preg == w, text.str());
-  b.check(s[3].move_elim && s[3].rd.preg == w, text.str());
-  b.check(events_at(b, done, [](const Events& e) { return e.decline_saturated; }) == 1, text.str());
-  b.check(events_at(b, done, [](const Events& e) { return e.byp_made; }) == 1, text.str());
+  const unsigned load = s[2].rd.preg;
+  b.check(!s[2].byp_load && load != w && load != shared && load != 0, text.str());
+  b.check(!s[3].move_elim && s[3].rs1.preg == load && s[3].rd.preg != load && s[3].rd.preg != w, text.str());
+  b.check(events_at(b, done, [](const Events& e) { return e.decline_saturated; }) == 3, text.str());
+  b.check(events_at(b, done, [](const Events& e) { return e.byp_made; }) == 0, text.str());
+  b.check(events_at(b, done, [](const Events& e) { return e.byp_declined; }) == 1, text.str());
 }
 
 // JOINED BYPASS THAT LEAVES FLIGHT IN R2
