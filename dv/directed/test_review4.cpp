@@ -79,17 +79,74 @@ void expect_used(Bench& b, unsigned expected, const std::string& what) {
   b.check(b.last().status.share_used == expected, text.str());
 }
 
-// An allocation and seven shares on distinct sinks leave referenced at its
-// limit. Nothing overwrites these mappings, so no trim lowers it.
-unsigned saturate(Bench& b, unsigned source, int value) {
+// An allocation and up to seven shares on distinct sinks. Seven leave
+// referenced at its limit. Nothing overwrites these mappings, so no trim
+// lowers it.
+unsigned share_count(Bench& b, unsigned source, int value, unsigned shares) {
   Group first = {op(addi(source, 0, value))};
-  for (unsigned i = 0; i < 5; i++) first.push_back(op(mv(kFirstSink + i, source)));
-  const auto records = send_all(b, {first, {op(mv(kFirstSink + 5, source))}, {op(mv(kFirstSink + 6, source))}});
+  std::vector<Group> groups;
+  for (unsigned i = 0; i < shares; i++) {
+    if (i < 5) {
+      first.push_back(op(mv(kFirstSink + i, source)));
+    } else {
+      groups.push_back({op(mv(kFirstSink + i, source))});
+    }
+  }
+  groups.insert(groups.begin(), first);
+  const auto records = send_all(b, groups);
   b.run(2);
   if (b.failed()) return 0;
-  for (unsigned i = 1; i < 6; i++) b.check(records[0].out.slot[i].move_elim, "a saturating move was not eliminated");
-  b.check(records[1].out.slot[0].move_elim && records[2].out.slot[0].move_elim, "a saturating move was not eliminated");
+  for (const DispatchRecord& record : records) {
+    for (unsigned i = &record == &records[0] ? 1 : 0; i < b.cfg().width; i++) {
+      if (record.out.slot[i].valid) b.check(record.out.slot[i].move_elim, "a sharing move was not eliminated");
+    }
+  }
   return records[0].out.slot[0].rd.preg;
+}
+
+unsigned saturate(Bench& b, unsigned source, int value) { return share_count(b, source, value, 7); }
+
+// BYPASS DECLINED BY THE BUFFER WITH A READER
+// x1's register P is at referenced 6 and S stores x1. G moves x1, loads
+// from S and moves the load. The roots of the move and of the load join on
+// P, which has room for one share, so the move is accepted and the bypass
+// is declined at the limit. The move of the load ranks after the bypass and
+// is declined with it, so two shares count as saturated.
+Group reader_store() { return at(0x1a00, {access(sd(1, kBaseReg, 48), 48)}); }
+
+Group reader_group() {
+  return at(0x1a20, {op(mv(2, 1)), access(ld(3, kBaseReg, 48), 48), op(mv(4, 3))});
+}
+
+void review_bypass_declined_with_reader(Bench& b) {
+  if (!needs(b, true)) return;
+  prepare_predictor(b);
+  send_all(b, {{op(addi(1, 0, 4))}});
+  train(b, {reader_store(), reader_group()});
+  commit_everything(b);
+  if (b.failed()) return;
+
+  b.auto_commit = true;
+  b.auto_resolve = true;
+  const unsigned p = share_count(b, 1, 5, 6);
+  const auto d = send_all(b, {reader_store(), reader_group()});
+  b.run(2);
+  if (b.failed()) return;
+  const uint64_t done = d[1].cycle - 1;
+  b.check(events_at(b, done, [](const Events& e) { return e.byp_predicted; }) == 1,
+          "the load was not predicted, so the case does not arise");
+  const auto& s = d[1].out.slot;
+  std::ostringstream text;
+  text << "P is p" << p << "; mv x2, x1 elim " << s[0].move_elim << " rd p" << s[0].rd.preg << ", ld byp "
+       << s[1].byp_load << " rd p" << s[1].rd.preg << ", mv x4, x3 elim " << s[2].move_elim << " rs1 p"
+       << s[2].rs1.preg << ", " << declines_at(b, done) << ", byp_declined "
+       << events_at(b, done, [](const Events& e) { return e.byp_declined; })
+       << ". Expected the move of x1 on P, the load and its move declined, and two declines for saturation";
+  b.check(s[0].move_elim && s[0].rd.preg == p, text.str());
+  b.check(!s[1].byp_load && s[1].rd.preg != p && s[1].rd.preg != 0, text.str());
+  b.check(!s[2].move_elim && s[2].rs1.preg == s[1].rd.preg && s[2].rd.preg != s[1].rd.preg, text.str());
+  b.check(events_at(b, done, [](const Events& e) { return e.decline_saturated; }) == 2, text.str());
+  b.check(events_at(b, done, [](const Events& e) { return e.byp_declined; }) == 1, text.str());
 }
 
 // STORE DATA THROUGH A DECLINED MOVE
@@ -536,6 +593,7 @@ void review_classes_one_number(Bench& b) {
 
 void add_review4_tests(std::vector<TestCase>& tests) {
   tests.push_back({"review_store_data_through_declined_move", review_store_data_through_declined_move, true});
+  tests.push_back({"review_bypass_declined_with_reader", review_bypass_declined_with_reader, true});
   tests.push_back({"review_joined_bypass_leaves_flight", review_joined_bypass_leaves_flight, true});
   tests.push_back({"review_joined_bypass_commit_in_r1", review_joined_bypass_commit_in_r1, true});
   tests.push_back({"review_bypass_leaves_flight_in_r2", review_bypass_leaves_flight_in_r2, true});
