@@ -20,7 +20,11 @@ reviewed the same way from the requirements, the interface specification
 and the plan (DC rows; DC-1 was found while the plan was written). The lean
 sharing datapath (root ports, no pre-decline and no hints) was reviewed the
 same way from the requirements, the architecture and the interface
-specification (LS rows). The table keeps each finding with
+specification (LS rows). The later changes that join roots naming one
+register, rename the moves of a predicted load left without its bypass as
+ordinary µops, and answer a port without its count were reviewed the same
+way from the requirements, the interface specification and the
+architecture (LS-9 to LS-13). The table keeps each finding with
 its fix and the test or run that covers it. A finding whose part is not
 built in this release names the test that the test plan holds for it.
 
@@ -482,3 +486,76 @@ built in this release names the test that the test plan holds for it.
      - The formal build has one share port.
      - directed test ``review_ls8_one_port`` and the formal build's directed
        and harness tests; the proofs are run with the formal environment
+   * - LS-9
+     - x1 maps to P, which has no entry. A store of x1 is followed by a
+       filler row and by the group ``mv x2,x1 ; ld x3 ; mv x4,x3``, whose
+       load is predicted from the store, so the roots of the move and of
+       the load join on P. The store commits while the group is in R1 or
+       waits in R2, and the bypass fails the flight test. Its port was
+       still joined to the move's port, which offered the shares of the
+       load and of its reader too. The assertions ``a_port_count`` and
+       ``a_port_accepted`` fired, and without them P kept its entry after
+       every mapping was overwritten.
+     - leak
+     - Only a port that offers a share joins a lower port, so a bypass port
+       that fails the flight test adds no count, rank shift or mask to its
+       target. The gate is made from registered bits (the offer bits and
+       the registered flight result), so it settles beside the port
+       compares and adds nothing after them on R2's decline path. Both
+       assertions are kept.
+     - directed tests ``review_joined_bypass_leaves_flight`` and
+       ``review_joined_bypass_commit_in_r1``
+   * - LS-10
+     - x3 maps to Q at ``referenced`` 7. In ``mv x5,x3 ; sd x5,0(x10) ; ld
+       x7,0(x10) ; mv x8,x7`` the load is predicted from the store. The
+       move is declined at the limit and the store's data is its new
+       register w, which the specification gave the bypass with a new
+       entry. R2 names the bypass port by its early register Q and joins it
+       to x3's root, so the load and its reader are declined at Q's limit.
+     - throughput (a lost bypass and move, and events that differ from the
+       specification)
+     - The interface specification states the design's rule: such a bypass
+       takes the moves' root register and ranks after the moves, like a
+       move through a declined move, so it is declined with them under
+       their cause. We kept the RTL, because naming the port by the store's
+       data after the late decline select would put the declines ahead of
+       the port compares and a second buffer match into R2, whose decline
+       path was the second-worst in ``make synth``. The reference model
+       cannot see the value register of a load that is not bypassed, so it
+       does not check the rule. The architecture note names the case.
+     - directed test ``review_store_data_through_declined_move``, with its
+       expectations changed to the stated rule
+   * - LS-11
+     - x1 maps to P at ``referenced`` 6, and ``mv x2,x1 ; ld x3 ; mv
+       x4,x3`` has its load predicted from a store of x1. The buffer
+       accepts the move and declines the bypass. One sentence of the
+       interface specification declined the reader with the load
+       (``decline_saturated`` 2), and another renamed the readers of every
+       load not bypassed as ordinary µops without a share
+       (``decline_saturated`` 1).
+     - documentation
+     - The specification lists where a bypass is dropped. The readers of a
+       bypass that the buffer declines are declined shares counted under
+       its cause, which is what the design does. Only a load dropped before
+       the buffer (a producer of the wrong kind or class, or not in flight)
+       leaves its readers without a share and uncounted.
+     - directed test ``review_bypass_declined_with_reader``
+   * - LS-12
+     - Four moves of other registers take the four ports, and a bypassed
+       load and a move that reads it follow. Declines and the
+       ``decline_ports`` row counted the reader as a share of a root
+       numbered above K (``decline_ports`` 2), where the Memory bypass
+       section and the design give 1.
+     - documentation
+     - Declines and the ``decline_ports`` row say that a move that reads a
+       load declined for the ports makes no share and is not counted.
+     - directed test ``ports_bypass_among_roots``
+   * - LS-13
+     - The architecture note still had the buffer answer each port with
+       min(count, headroom), the pipeline decline a slot by its rank in its
+       own root, and no two ports name one register.
+     - documentation
+     - The Sharing buffer section describes the answer as a thermometer of
+       ranks formed without the count, the joined bit, and ranks taken over
+       the joined order of one register.
+     - none needed
