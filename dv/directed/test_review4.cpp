@@ -79,24 +79,82 @@ void expect_used(Bench& b, unsigned expected, const std::string& what) {
   b.check(b.last().status.share_used == expected, text.str());
 }
 
-// An allocation and seven shares on distinct sinks leave referenced at its
-// limit. Nothing overwrites these mappings, so no trim lowers it.
-unsigned saturate(Bench& b, unsigned source, int value) {
+// An allocation and up to seven shares on distinct sinks. Seven leave
+// referenced at its limit. Nothing overwrites these mappings, so no trim
+// lowers it.
+unsigned share_count(Bench& b, unsigned source, int value, unsigned shares) {
   Group first = {op(addi(source, 0, value))};
-  for (unsigned i = 0; i < 5; i++) first.push_back(op(mv(kFirstSink + i, source)));
-  const auto records = send_all(b, {first, {op(mv(kFirstSink + 5, source))}, {op(mv(kFirstSink + 6, source))}});
+  std::vector<Group> groups;
+  for (unsigned i = 0; i < shares; i++) {
+    if (i < 5) {
+      first.push_back(op(mv(kFirstSink + i, source)));
+    } else {
+      groups.push_back({op(mv(kFirstSink + i, source))});
+    }
+  }
+  groups.insert(groups.begin(), first);
+  const auto records = send_all(b, groups);
   b.run(2);
   if (b.failed()) return 0;
-  for (unsigned i = 1; i < 6; i++) b.check(records[0].out.slot[i].move_elim, "a saturating move was not eliminated");
-  b.check(records[1].out.slot[0].move_elim && records[2].out.slot[0].move_elim, "a saturating move was not eliminated");
+  for (const DispatchRecord& record : records) {
+    for (unsigned i = &record == &records[0] ? 1 : 0; i < b.cfg().width; i++) {
+      if (record.out.slot[i].valid) b.check(record.out.slot[i].move_elim, "a sharing move was not eliminated");
+    }
+  }
   return records[0].out.slot[0].rd.preg;
+}
+
+unsigned saturate(Bench& b, unsigned source, int value) { return share_count(b, source, value, 7); }
+
+// BYPASS DECLINED BY THE BUFFER WITH A READER
+// x1's register P is at referenced 6 and S stores x1. G moves x1, loads
+// from S and moves the load. The roots of the move and of the load join on
+// P, which has room for one share, so the move is accepted and the bypass
+// is declined at the limit. The move of the load ranks after the bypass and
+// is declined with it, so two shares count as saturated.
+Group reader_store() { return at(0x1a00, {access(sd(1, kBaseReg, 48), 48)}); }
+
+Group reader_group() {
+  return at(0x1a20, {op(mv(2, 1)), access(ld(3, kBaseReg, 48), 48), op(mv(4, 3))});
+}
+
+void review_bypass_declined_with_reader(Bench& b) {
+  if (!needs(b, true)) return;
+  prepare_predictor(b);
+  send_all(b, {{op(addi(1, 0, 4))}});
+  train(b, {reader_store(), reader_group()});
+  commit_everything(b);
+  if (b.failed()) return;
+
+  b.auto_commit = true;
+  b.auto_resolve = true;
+  const unsigned p = share_count(b, 1, 5, 6);
+  const auto d = send_all(b, {reader_store(), reader_group()});
+  b.run(2);
+  if (b.failed()) return;
+  const uint64_t done = d[1].cycle - 1;
+  b.check(events_at(b, done, [](const Events& e) { return e.byp_predicted; }) == 1,
+          "the load was not predicted, so the case does not arise");
+  const auto& s = d[1].out.slot;
+  std::ostringstream text;
+  text << "P is p" << p << "; mv x2, x1 elim " << s[0].move_elim << " rd p" << s[0].rd.preg << ", ld byp "
+       << s[1].byp_load << " rd p" << s[1].rd.preg << ", mv x4, x3 elim " << s[2].move_elim << " rs1 p"
+       << s[2].rs1.preg << ", " << declines_at(b, done) << ", byp_declined "
+       << events_at(b, done, [](const Events& e) { return e.byp_declined; })
+       << ". Expected the move of x1 on P, the load and its move declined, and two declines for saturation";
+  b.check(s[0].move_elim && s[0].rd.preg == p, text.str());
+  b.check(!s[1].byp_load && s[1].rd.preg != p && s[1].rd.preg != 0, text.str());
+  b.check(!s[2].move_elim && s[2].rs1.preg == s[1].rd.preg && s[2].rd.preg != s[1].rd.preg, text.str());
+  b.check(events_at(b, done, [](const Events& e) { return e.decline_saturated; }) == 2, text.str());
+  b.check(events_at(b, done, [](const Events& e) { return e.byp_declined; }) == 1, text.str());
 }
 
 // STORE DATA THROUGH A DECLINED MOVE
 // x3's register Q is at the limit. Slot 0 moves x3 to x5 and is declined, so
-// it takes a new register w. The store of x5 in slot 1 then holds w as its
-// data register, and the trained load in slot 2 and the move of the load in
-// slot 3 share w, which has no entry. Q's limit must not decline them.
+// it takes a new register w, which the store of x5 in slot 1 holds as its
+// data register. The bypass of the trained load in slot 2 takes the move's
+// root Q and ranks after the move, so Q's limit declines the load and the
+// move of the load in slot 3 as well. All three count as saturated.
 Group data_group() {
   return at(0x1400, {op(mv(5, 3)), access(sd(5, kBaseReg, 0), 0), access(ld(7, kBaseReg, 0), 0), op(mv(8, 7))});
 }
@@ -127,15 +185,18 @@ void review_store_data_through_declined_move(Bench& b) {
   std::ostringstream text;
   text << "slot 0 mv rd p" << w << " rs1 p" << s[0].rs1.preg << " elim " << s[0].move_elim << ", slot 1 sd rs2 p"
        << s[1].rs2.preg << ", slot 2 ld rd p" << s[2].rd.preg << " byp " << s[2].byp_load << ", slot 3 mv rd p"
-       << s[3].rd.preg << " elim " << s[3].move_elim << ", " << declines_at(b, done) << "; Q is p" << shared
-       << ". Expected slot 0 declined onto a new register w, the store's data, the load and its move all on w, "
-       << "and one decline for saturation";
+       << s[3].rd.preg << " rs1 p" << s[3].rs1.preg << " elim " << s[3].move_elim << ", " << declines_at(b, done)
+       << "; Q is p" << shared
+       << ". Expected slot 0 declined onto a new register w that the store holds, the load and its move declined "
+       << "as ordinary µops, and three declines for saturation";
   b.check(!s[0].move_elim && s[0].rs1.preg == shared && w != shared && w != 0, text.str());
   b.check(s[1].rs2.preg == w, text.str());
-  b.check(s[2].byp_load && s[2].rd.preg == w, text.str());
-  b.check(s[3].move_elim && s[3].rd.preg == w, text.str());
-  b.check(events_at(b, done, [](const Events& e) { return e.decline_saturated; }) == 1, text.str());
-  b.check(events_at(b, done, [](const Events& e) { return e.byp_made; }) == 1, text.str());
+  const unsigned load = s[2].rd.preg;
+  b.check(!s[2].byp_load && load != w && load != shared && load != 0, text.str());
+  b.check(!s[3].move_elim && s[3].rs1.preg == load && s[3].rd.preg != load && s[3].rd.preg != w, text.str());
+  b.check(events_at(b, done, [](const Events& e) { return e.decline_saturated; }) == 3, text.str());
+  b.check(events_at(b, done, [](const Events& e) { return e.byp_made; }) == 0, text.str());
+  b.check(events_at(b, done, [](const Events& e) { return e.byp_declined; }) == 1, text.str());
 }
 
 // JOINED BYPASS THAT LEAVES FLIGHT IN R2
@@ -532,6 +593,7 @@ void review_classes_one_number(Bench& b) {
 
 void add_review4_tests(std::vector<TestCase>& tests) {
   tests.push_back({"review_store_data_through_declined_move", review_store_data_through_declined_move, true});
+  tests.push_back({"review_bypass_declined_with_reader", review_bypass_declined_with_reader, true});
   tests.push_back({"review_joined_bypass_leaves_flight", review_joined_bypass_leaves_flight, true});
   tests.push_back({"review_joined_bypass_commit_in_r1", review_joined_bypass_commit_in_r1, true});
   tests.push_back({"review_bypass_leaves_flight_in_r2", review_bypass_leaves_flight_in_r2, true});
