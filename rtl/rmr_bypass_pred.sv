@@ -301,12 +301,12 @@ module rmr_bypass_pred
 
   // BARRIER
   // Youngest store that commit dropped or the age sweep displaced. Its entry
-  // may be stale, so a table entry older than it gives no distance. A
-  // request's own dropped store overrides the register when it is older than
-  // the load, and always updates it. Both share the load's row, so the slots
-  // order them. The register is retired once a request is R rows past it, or
-  // after two laps without a request, by when the sweep has cleared every
-  // older entry.
+  // may be stale, so a table entry older than it gives no distance. The
+  // youngest dropped store of a request that is older than its load overrides
+  // the register, and the youngest dropped store of any age updates it. Both
+  // share the load's row, so the slots order them. The register is retired
+  // once a request is R rows past it, or after two laps without a request, by
+  // when the sweep has cleared every older entry.
   logic                  barrier_valid_q;
   logic [   SeqBits-1:0] barrier_q;  // data, not reset
   logic                  barrier_own;
@@ -339,11 +339,9 @@ module rmr_bypass_pred
     end
   end
 
-  assign barrier_own = train_req_i.store_dropped
-      && train_req_i.dropped_seq[SlotBits-1:0] < train_req_i.load_seq[SlotBits-1:0];
+  assign barrier_own = train_req_i.older_dropped;
   assign barrier_valid = barrier_own || barrier_valid_q;
-  assign barrier_slot = barrier_own ? train_req_i.dropped_seq[SlotBits-1:0]
-      : barrier_q[SlotBits-1:0];
+  assign barrier_slot = barrier_own ? train_req_i.older_seq[SlotBits-1:0] : barrier_q[SlotBits-1:0];
   assign barrier_age = barrier_own ? '0 : request_row - barrier_q[SlotBits+:SeqRowBits];
 
   // STORE DISTANCE TABLE
@@ -855,6 +853,13 @@ module rmr_bypass_pred
         && (!train_req_i.store_dropped
         || train_req_i.dropped_seq[SlotBits+:SeqRowBits] == request_row))
   else $error("training request spans more than one row");
+
+  a_older_dropped_before_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    train_go && train_req_i.older_dropped |-> train_req_i.load_valid && train_req_i.store_dropped
+        && train_req_i.older_seq[SlotBits-1:0] < train_req_i.load_seq[SlotBits-1:0]
+        && train_req_i.older_seq[SlotBits-1:0] <= train_req_i.dropped_seq[SlotBits-1:0]
+        && train_req_i.older_seq[SlotBits+:SeqRowBits] == request_row);
 
   a_one_writer_a_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -315,6 +315,10 @@ module rmr_commit_map
     logic [    SlotBits-1:0] store_slot;
     logic [    SlotBits-1:0] dropped_slot;  // youngest store but the trained one
     logic                    store_dropped;
+    logic [    SlotBits-1:0] older_slot;  // youngest store older than the load
+    logic                    older_store;
+    logic [    SlotBits-1:0] barrier_slot;
+    logic                    older_dropped;  // a dropped store is older than the load
     logic                    store_wide;
     logic [   CountBits-1:0] load_count;
     logic [   CountBits-1:0] store_count;
@@ -352,6 +356,8 @@ module rmr_commit_map
       store_pick    = '0;
       dropped_slot  = '0;
       store_dropped = 1'b0;
+      older_slot    = '0;
+      older_store   = 1'b0;
       store_wide    = 1'b0;
       load_count    = '0;
       store_count   = '0;
@@ -362,10 +368,19 @@ module rmr_commit_map
           store_slot    = SlotBits'(slot);
           store_pick    = W'(1) << slot;
           store_wide    = commit_mem_i[slot] == RmrLogMemStore;
+          if (SlotBits'(slot) < load_slot) begin
+            older_slot  = SlotBits'(slot);
+            older_store = 1'b1;
+          end
         end
         load_count  = load_count + CountBits'(load[slot]);
         store_count = store_count + CountBits'(store[slot]);
       end
+
+      // The trained store is the youngest, so when it is older than the load every
+      // dropped store is too, and the youngest of them is the dropped slot.
+      older_dropped = load != '0 && (store_slot > load_slot ? older_store : store_dropped);
+      barrier_slot = store_slot > load_slot ? older_slot : dropped_slot;
 
       dropped = load_count + store_count - CountBits'(load != '0) - CountBits'(store != '0);
 
@@ -396,6 +411,8 @@ module rmr_commit_map
       logic                      store_younger;
       logic                      store_dropped;
       logic [SlotBits-1:0]       dropped_slot;
+      logic                      older_dropped;
+      logic [SlotBits-1:0]       older_slot;
       logic [Cfg.SeqRowBits-1:0] seq_row;
     } choice_t;
 
@@ -458,6 +475,8 @@ module rmr_commit_map
           store_younger: store_slot > load_slot,
           store_dropped: store_dropped,
           dropped_slot: dropped_slot,
+          older_dropped: older_dropped,
+          older_slot: barrier_slot,
           seq_row: commit_seq_row_i
       };
       c1_looked_up_q <= load_pick == row_first;
@@ -495,6 +514,8 @@ module rmr_commit_map
       train_req_o.store_younger = held_q.choice.store_younger;
       train_req_o.store_dropped = held_q.choice.store_dropped;
       train_req_o.dropped_seq   = {held_q.choice.seq_row, held_q.choice.dropped_slot};
+      train_req_o.older_dropped = held_q.choice.older_dropped;
+      train_req_o.older_seq     = {held_q.choice.seq_row, held_q.choice.older_slot};
     end
 
     assign train_valid_o   = load_valid_q || store_valid_q;

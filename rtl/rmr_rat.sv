@@ -201,6 +201,8 @@ module rmr_rat
     logic                    store_younger;  // than the load, with both valid
     logic                    store_dropped;  // the row had other stores
     logic [SeqBits-1:0]      dropped_seq;    // youngest of them
+    logic                    older_dropped;  // one of them is older than the load
+    logic [SeqBits-1:0]      older_seq;      // youngest of those
   } train_req_t;
 
   // NETS

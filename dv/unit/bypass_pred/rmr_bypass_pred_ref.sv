@@ -71,6 +71,8 @@ package rmr_bypass_pred_ref;
     logic                store_younger;
     logic                store_dropped;
     logic [SeqBits-1:0]  dropped_seq;
+    logic                older_dropped;
+    logic [SeqBits-1:0]  older_seq;
   } train_req_t;
 
   // MODEL TYPES
@@ -124,6 +126,8 @@ package rmr_bypass_pred_ref;
     bit    store_dropped;
     int    dropped_row;
     int    dropped_slot;
+    bit    older_dropped;  // a dropped store older than the load
+    int    older_slot;  // youngest of those, in the load's row
   } request_t;
 
   // CONVERSIONS
@@ -155,6 +159,8 @@ package rmr_bypass_pred_ref;
     port.store_younger = request.store_younger;
     port.store_dropped = request.store_dropped;
     port.dropped_seq   = {request.dropped_row[SeqRowBits-1:0], request.dropped_slot[SlotBits-1:0]};
+    port.older_dropped = request.older_dropped;
+    port.older_seq     = {request.load_row[SeqRowBits-1:0], request.older_slot[SlotBits-1:0]};
     return port;
   endfunction
 
@@ -203,6 +209,9 @@ package rmr_bypass_pred_ref;
     end
     if (request.store_dropped) begin
       text = {text, $sformatf(" dropped seq (%0d,%0d)", request.dropped_row, request.dropped_slot)};
+    end
+    if (request.older_dropped) begin
+      text = {text, $sformatf(" older dropped slot %0d", request.older_slot)};
     end
     return text;
   endfunction
@@ -579,12 +588,13 @@ package rmr_bypass_pred_ref;
       barrier_at_slot = barrier_slot;
       // Every sequence number of a request has the row of the load's field.
       request_row = request.load_row % SeqRows;
-      if (request.load_valid && request.store_dropped
-          && request.dropped_slot < request.load_slot) begin
+      // The youngest of its dropped stores that are older than the load bars it.
+      if (request.load_valid && request.older_dropped) begin
         use_barrier = 1'b1;
         barrier_at_row = request_row;
-        barrier_at_slot = request.dropped_slot;
+        barrier_at_slot = request.older_slot;
         bump("barrier_own");
+        if (request.dropped_slot > request.load_slot) bump("barrier_own_below_younger");
       end
 
       // A displaced store is younger than any store that commit dropped. Otherwise a request R

@@ -165,6 +165,8 @@ module rmr_bypass_pred_tb;
       request.store_dropped = chance(50);
       request.dropped_row = draw(SeqRows);
       request.dropped_slot = draw(W);
+      request.older_dropped = chance(50);
+      request.older_slot = draw(W);
       return request;
     endfunction
 
@@ -1005,6 +1007,15 @@ module rmr_bypass_pred_tb;
       request.store_dropped = 1'b1;
       request.dropped_row   = row % SeqRows;
       request.dropped_slot  = slot;
+      request.older_dropped = request.load_valid && slot < request.load_slot;
+      request.older_slot    = slot;
+      return request;
+    endfunction
+
+    // A second dropped store, older than the load
+    function request_t with_older(request_t request, int slot);
+      request.older_dropped = 1'b1;
+      request.older_slot    = slot;
       return request;
     endfunction
 
@@ -1075,6 +1086,17 @@ module rmr_bypass_pred_tb;
       probe("register moved by a younger dropped store", pc + 9, 0, 'h02b0, 1'b0, 502, 0, 1'b0);
       train(store_request('h02c0, 1'b1, 1'b0, 501, 1));
       probe("entry younger than the moved register", pc + 10, 0, 'h02c0, 1'b0, 502, 0, 1'b1, 1, 1);
+
+      // sd, ld, sd, sd in one row: the older dropped sd bars the load although the younger one
+      // moves the register. The register is retired by then, so it bars nothing.
+      train(store_request('h0330, 1'b1, 1'b0, 560, 1));
+      request = load_request(pc + 15, 0, 'h0330, 1'b0, 562, 1, swept_info());
+      request = with_older(with_dropped(store_beside(request, 562, 3), 562, 2), 0);
+      train(request);
+      idle(1);
+      look(pc + 15, 0);
+      expect_seen("older of two dropped stores bars the load", 1'b1, swept_info());
+      probe("register moved by the younger of the two", pc + 16, 0, 'h0330, 1'b0, 563, 0, 1'b0);
 
       // The same-request forward ignores the barrier. The register is set out of commit order
       // to lie between the store and the load.
@@ -1503,6 +1525,18 @@ module rmr_bypass_pred_tb;
             end
           end
 
+          // The load's own barrier is the youngest dropped store older than it. Now and then a
+          // second dropped store lies below a load whose other dropped store is younger.
+          if (request.load_valid && request.store_dropped) begin
+            if (request.dropped_slot < request.load_slot) begin
+              request.older_dropped = 1'b1;
+              request.older_slot = request.dropped_slot;
+            end else if (request.load_slot > 0 && chance(50)) begin
+              request.older_dropped = 1'b1;
+              request.older_slot = draw(request.load_slot);
+            end
+          end
+
           if (request.load_valid || request.store_valid) begin
             next_train   = 1'b1;
             next_request = request;
@@ -1556,6 +1590,7 @@ module rmr_bypass_pred_tb;
           "sweep_drop",
           "barrier_update",
           "barrier_own",
+          "barrier_own_below_younger",
           "barrier_blocks",
           "barrier_passes",
           "barrier_same_row",
@@ -1600,6 +1635,7 @@ module rmr_bypass_pred_tb;
           5,
           100,
           50,
+          20,
           20,
           50,
           5,

@@ -80,6 +80,8 @@ module rmr_commit_train_env
     logic                store_younger;
     logic                store_dropped;
     logic [SeqBits-1:0]  dropped_seq;
+    logic                older_dropped;
+    logic [SeqBits-1:0]  older_seq;
   } train_req_t;
 
   // DUT
@@ -349,6 +351,7 @@ module rmr_commit_train_env
     int      loads;
     int      stores;
     int      dropped_store;
+    int      older_store;  // youngest dropped store older than the load
     load          = -1;
     store         = -1;
     dropped_store = -1;
@@ -395,12 +398,26 @@ module rmr_commit_train_env
       e.req.store_dropped = stores > 1;
       if (stores > 1) e.req.dropped_seq = SeqBits'(c.seq_row * (1 << SlotBits) + dropped_store);
     end
+
+    // Barrier of the load's own request
+    older_store = -1;
+    for (int s = c.first; s < c.first + c.count; s++) begin
+      rmr_log_mem_e mem;
+      mem = log_mem[c.row][s].mem;
+      if ((mem == RmrLogMemStore || mem == RmrLogMemStoreOther) && s != store && s < load) begin
+        older_store = s;
+      end
+    end
+    if (older_store >= 0) begin
+      e.req.older_dropped = 1'b1;
+      e.req.older_seq = SeqBits'(c.seq_row * (1 << SlotBits) + older_store);
+    end
     return e;
   endfunction
 
   function automatic string req_text(train_req_t t);
     return $sformatf(
-        "load %0d fp %0d seq %0d.%0d pc %h addr %h info %h | store %0d wide %0d fp %0d seq %0d.%0d addr %h younger %0d dropped %0d seq %0d.%0d | hist %h",
+        "load %0d fp %0d seq %0d.%0d pc %h addr %h info %h | store %0d wide %0d fp %0d seq %0d.%0d addr %h younger %0d dropped %0d seq %0d.%0d older %0d seq %0d.%0d | hist %h",
         t.load_valid,
         t.load_fp,
         t.load_seq >> SlotBits,
@@ -418,6 +435,9 @@ module rmr_commit_train_env
         t.store_dropped,
         t.dropped_seq >> SlotBits,
         t.dropped_seq % (1 << SlotBits),
+        t.older_dropped,
+        t.older_seq >> SlotBits,
+        t.older_seq % (1 << SlotBits),
         t.history
     );
   endfunction
@@ -441,6 +461,10 @@ module rmr_commit_train_env
       end
       if (e.req.store_valid && e.req.store_dropped) begin
         ok &= train_req.dropped_seq == e.req.dropped_seq;
+      end
+      if (e.req.load_valid) begin
+        ok &= train_req.older_dropped == e.req.older_dropped;
+        if (e.req.older_dropped) ok &= train_req.older_seq == e.req.older_seq;
       end
       if (e.req.load_valid && e.req.store_valid) begin
         ok &= train_req.store_younger == e.req.store_younger;
@@ -489,6 +513,8 @@ module rmr_commit_train_env
   int          st_younger;
   int          st_info;
   int          st_dropped;
+  int          st_older;  // a dropped store older than the load
+  int          st_older_split;  // and the trained store younger than it
   int          st_seq_wraps;
   int          st_resets;
 
@@ -574,6 +600,8 @@ module rmr_commit_train_env
       st_younger += int'(e.req.load_valid && e.req.store_valid && e.req.store_younger);
       st_info += int'(e.req.info.lookup);
       st_dropped += e.dropped;
+      st_older += int'(e.req.older_dropped);
+      st_older_split += int'(e.req.older_dropped && e.req.store_younger);
     end
 
     if (pl_release) check(!commit_ready, "commit ready low in the cycle the reset ends");
@@ -805,6 +833,7 @@ module rmr_commit_train_env
           "youngest store is the fsd, the load carries its row's lookup");
     check(t.store_dropped && int'(t.dropped_seq) == seq_of(0, 3),
           "dropped store is the sw of slot 3");
+    check(!t.older_dropped, "no dropped store is older than the load of slot 0");
 
     // Six loads: five dropped
     set_row(
@@ -835,6 +864,17 @@ module rmr_commit_train_env
           "six stores, five dropped, sb trained");
     check(t.store_dropped && int'(t.dropped_seq) == seq_of(2, 4),
           "six stores: dropped store of slot 4");
+
+    // sd, ld, sd, sd: the load's barrier is the dropped sd of slot 0, not the younger one
+    set_row(3, 4, '{store_entry(1, 0), load_entry(0), store_entry(1, 0), store_entry(1, 0)}, '0);
+    commit_now(4, marked_req(0), at);
+    idle(3);
+    t = seen_req(at);
+    check(seen(at) && seen_dropped(at) == 2 && int'(t.store_seq) == seq_of(3, 3
+          ) && t.store_dropped && int'(t.dropped_seq) == seq_of(3, 2),
+          "sd, ld, sd, sd: sd of slot 3 trained, slot 2 the youngest dropped");
+    check(t.older_dropped && int'(t.older_seq) == seq_of(3, 0),
+          "sd, ld, sd, sd: the sd of slot 0 is the dropped store older than the load");
   endtask
 
   task automatic case_narrow_and_classes();
@@ -1061,16 +1101,18 @@ module rmr_commit_train_env
     trace = $test$plusargs("trace");
     rng   = (longint'(seed) << 8) ^ longint'(Build) ^ 64'h9e37_79b9_7f4a_7c15;
     $display("build %0d seed %0d", Build, seed);
-    st_commits   = 0;
-    st_loads     = 0;
-    st_stores    = 0;
-    st_both      = 0;
-    st_younger   = 0;
-    st_info      = 0;
-    st_dropped   = 0;
-    st_seq_wraps = 0;
-    st_resets    = 0;
-    last_accept  = -1;
+    st_commits     = 0;
+    st_loads       = 0;
+    st_stores      = 0;
+    st_both        = 0;
+    st_younger     = 0;
+    st_info        = 0;
+    st_dropped     = 0;
+    st_older       = 0;
+    st_older_split = 0;
+    st_seq_wraps   = 0;
+    st_resets      = 0;
+    last_accept    = -1;
     clear_plan();
     reset_bench();
     for (int r = 0; r < R; r++) rand_row(r);
@@ -1086,15 +1128,17 @@ module rmr_commit_train_env
       case_sequence_rows();
       case_after_reset();
       $display("build %0d directed cases done at cycle %0d, %0d errors", Build, cyc, errors);
-      st_commits   = 0;
-      st_loads     = 0;
-      st_stores    = 0;
-      st_both      = 0;
-      st_younger   = 0;
-      st_info      = 0;
-      st_dropped   = 0;
-      st_seq_wraps = 0;
-      st_resets    = 0;
+      st_commits     = 0;
+      st_loads       = 0;
+      st_stores      = 0;
+      st_both        = 0;
+      st_younger     = 0;
+      st_info        = 0;
+      st_dropped     = 0;
+      st_older       = 0;
+      st_older_split = 0;
+      st_seq_wraps   = 0;
+      st_resets      = 0;
     end
     run_random();
 
@@ -1102,11 +1146,14 @@ module rmr_commit_train_env
              RandomCycles, st_commits, st_loads, st_stores);
     $display("  %0d with both (%0d with the store younger), %0d with a lookup, %0d dropped,",
              st_both, st_younger, st_info, st_dropped);
+    $display("  %0d with a dropped store older than the load (%0d with the trained store younger),",
+             st_older, st_older_split);
     $display("  %0d sequence row wraps, %0d resets", st_seq_wraps, st_resets);
     if (Cfg.MemByp) begin
       check(
           st_loads > 0 && st_stores > 0 && st_both > st_younger && st_younger > 0 && st_info > 0
-                && st_dropped > 0 && st_seq_wraps > 0 && st_resets > 1,
+                && st_dropped > 0 && st_older_split > 0 && st_older > st_older_split
+                && st_seq_wraps > 0 && st_resets > 1,
           "random traffic trained loads and stores in both orders, with lookups, drops and wraps");
     end else begin
       check(st_loads == 0 && st_stores == 0 && st_dropped == 0, "no training without bypass");
