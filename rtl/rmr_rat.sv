@@ -618,6 +618,8 @@ module rmr_rat
       .rows_used_i      (rows_used),
       .commit_row_i     (commit_row),
       .commit_slot_i    (commit_slot),
+      .commit_i         (commit_valid_i & commit_ready_o),
+      .commit_count_i   (commit_req_i.count),
       .commit_busy_i    (commit_busy),
       .snap_free_o      (snap_free),
       .snap_capture_i   (snap_capture),

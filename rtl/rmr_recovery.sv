@@ -31,6 +31,8 @@ module rmr_recovery
     input logic [RowCountBits-1:0] rows_used_i,
     input logic [     RowBits-1:0] commit_row_i,
     input logic [   CountBits-1:0] commit_slot_i,
+    input logic                    commit_i,        // a commit is accepted in this cycle
+    input logic [   CountBits-1:0] commit_count_i,
     input logic                    commit_busy_i,
 
     output logic [Cfg.Snapshots-1:0] snap_free_o,
@@ -662,6 +664,19 @@ module rmr_recovery
 
   a_cut_len :
   assert property (@(posedge clk_i) disable iff (in_reset) cut_o |-> cut_fits);
+
+  // A mismatch flush must name a µop at or past the commit position after this cycle's commit,
+  // or the recovery would hand back registers that the commit writes into the architectural map.
+  a_mismatch_not_committed :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+    flush_valid_i && flush_ready_o && flush_req_i.kind == RmrFlushMismatch
+        && flush_req_i.row == commit_row_i
+        |-> (CountBits + 1)'(flush_req_i.slot) >= {1'b0, commit_slot_i}
+        + (commit_i ? {1'b0, commit_count_i} : '0))
+  else
+    $error(
+        "mismatch flush of (%0d, %0d) names a committed µop", flush_req_i.row, flush_req_i.slot
+    );
 
   a_copy_after_commit :
   assert property (@(posedge clk_i) disable iff (in_reset)

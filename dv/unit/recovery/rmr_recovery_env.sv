@@ -72,6 +72,8 @@ module rmr_recovery_env
   logic         [RowCountBits-1:0]                rows_used;
   logic         [     RowBits-1:0]                commit_row;
   logic         [   CountBits-1:0]                commit_slot;
+  logic                                           commit_accept;
+  logic         [   CountBits-1:0]                commit_count;
   logic                                           commit_busy;
   logic         [           S-1:0]                snap_free;
   logic                                           snap_capture;
@@ -129,6 +131,8 @@ module rmr_recovery_env
       .rows_used_i      (rows_used),
       .commit_row_i     (commit_row),
       .commit_slot_i    (commit_slot),
+      .commit_i         (commit_accept),
+      .commit_count_i   (commit_count),
       .commit_busy_i    (commit_busy),
       .snap_free_o      (snap_free),
       .snap_capture_i   (snap_capture),
@@ -543,6 +547,8 @@ module rmr_recovery_env
     rows_used   = RowCountBits'(log_used);
     commit_row  = RowBits'(log_commit_row);
     commit_slot = CountBits'(log_commit_slot);
+    commit_accept = !pl_reset && !pl_garbage && pl_commit > 0;
+    commit_count = CountBits'(pl_commit);
     commit_busy = c1_busy | c2_busy;
   endfunction
 
