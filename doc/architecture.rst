@@ -482,12 +482,17 @@ provider's confidence is 2 or 3, and the candidate producer row is the
 load's row less the distance row, modulo R. The outputs stay valid while
 R1 holds the group.
 
-No lookup is made in a cycle in which any table takes a training write,
-during the reset sweep, or for a group without an eligible load. Such a
-group is unpredicted and its load is not trained. The first group after a
-bypass mismatch is the exception: its lookup is always made, and the
-training writes due in that cycle are dropped and counted, so that its
-mismatch mark reaches the provider.
+No lookup is made in a cycle in which the base, short or long table takes
+a training write, during the reset sweep, or for a group without an
+eligible load. Such a group is unpredicted and its load is not trained.
+The first group after a bypass mismatch is the exception: its lookup is
+always made, and the writes of those three tables due in that cycle are
+dropped and counted, so that its mismatch mark reaches the provider.
+
+Both rules concern the base, short and long tables only. The store
+distance table has its own read and write ports, so its training writes
+never hold off a lookup and are never dropped by the first group after a
+mismatch. No store is lost to that rule, and it never moves the barrier.
 
 The pipeline then finds the producer. A distance row of 0 names a slot of
 the same group, which must be an older sd or fsd of the load's class. A
@@ -522,8 +527,10 @@ and other stores are dropped and counted in ``train_dropped``. The load
 carries its row's lookup fields when it is the row's oldest eligible load.
 The load, the store and the dropped stores of a request lie in one commit
 row, and commit gives that row in the load's sequence number of every
-request, with or without a load. The predictor takes the request's row from
-there. The request reaches the predictor in the cycle after C2.
+request, with or without a load. Commit also gives the youngest dropped
+store, and the youngest dropped store that is older than the load, both
+found from the memory kinds that it reads at acceptance. The predictor
+takes the request's row from there. The request reaches the predictor in the cycle after C2.
 
 In the first training cycle the distance table is read at the load's index,
 and written at the same edge:
@@ -549,10 +556,13 @@ A store that commit drops leaves its entry stale, and a load that read it
 would learn a producer older than the true one. The predictor therefore
 keeps a barrier, the sequence number of the youngest dropped store. An
 entry read from the table that is older than the barrier gives no actual
-distance. The barrier for a request is its own youngest dropped store when
-that store is older than the load, and otherwise the register, which every
-dropped store updates. A store whose write the age sweep displaces (see
-below) updates the register in the same way.
+distance. The barrier for a request is the youngest of its own dropped
+stores that are older than the load, and the register when it has none.
+The youngest dropped store of every request updates the register, whether
+it is older or younger than the load. In a row of sd X, ld X, sd Y and
+sd Z, commit trains sd Z, the load is barred by sd X, and sd Y moves the
+register. A store whose write the age sweep displaces (see below) updates
+the register in the same way.
 
 The register is retired when a request's row is R or more rows past it,
 because an entry older than it can then give no distance in any case. It is

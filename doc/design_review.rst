@@ -20,7 +20,11 @@ reviewed the same way from the requirements, the interface specification
 and the plan (DC rows; DC-1 was found while the plan was written). The lean
 sharing datapath (root ports, no pre-decline and no hints) was reviewed the
 same way from the requirements, the architecture and the interface
-specification (LS rows). The table keeps each finding with
+specification (LS rows). The predictor's age sweep, its dropped-store
+barrier and the choice of the trained load and store at commit acceptance
+were reviewed the same way after they were built, from the interface
+specification and the architecture note (BY-11 to BY-14). The table keeps
+each finding with
 its fix and the test or run that covers it. A finding whose part is not
 built in this release names the test that the test plan holds for it.
 
@@ -355,6 +359,64 @@ built in this release names the test that the test plan holds for it.
        A request R rows past the barrier retires it, as do two laps
        without requests.
      - predictor unit testbench (``wrap`` and ``barrier_age`` cases)
+   * - BY-11
+     - A row holds sd X, ld X, sd Y and sd Z, and the next row ld X. Commit
+       trains sd Z and drops sd X and sd Y. The request's own barrier was
+       its youngest dropped store only when that store was older than the
+       load, so sd Y left the load to the register, and sd X barred
+       nothing. The next row's ld X then learned a distance of one row to
+       the previous ld X instead of its own row's sd X, and was predicted
+       in 9 of 12 iterations where it should never be.
+     - repeated mismatch flushes
+     - The request's barrier is the youngest of its dropped stores that are
+       older than the load, or the register when there is none. The
+       register still takes the youngest dropped store. Commit finds both
+       from the memory kinds read at acceptance.
+     - directed test ``review5_barrier_older_dropped_store``; commit
+       training and predictor unit testbenches
+   * - BY-12
+     - An age-sweep clear takes its bank's write port, so a training write
+       to that bank at the same edge is lost, and each lost store moves the
+       barrier. In rows of ten with sd X in row 0, ld X in row 8 and one
+       store a row to scattered doublewords, 160 of 440 training writes
+       were lost and ld X was predicted in none of 40 iterations, against
+       40 of 40 with fixed doublewords.
+     - accuracy
+     - None in this release. Giving training writes priority needs a held
+       clear per bank (word, lanes still to clear and a wait count), and a
+       pointer per bank so that the forced read stops costing one load in
+       four, about 35 flops or 10 µm² before their selects. This is an
+       estimate from the flop count, not a synthesized figure. The wrap
+       bound would still hold, because a held clear lands within three
+       cycles while the reads go on. The predictor logic is already 157 µm²
+       against its budget of 100 µm², so we do not grow it for an accuracy
+       loss, and the case is listed in the known issues.
+     - directed test ``review5_sweep_clears_store_stream`` (fails, listed)
+   * - BY-13
+     - Read literally, the rule that a training write holds off a lookup
+       and the rule that the first group after a mismatch drops the
+       training writes of its cycle include the store distance table. With
+       a store committed every cycle no lookup would then be made, and a
+       store write dropped by the second rule would leave a stale entry
+       that no barrier covers.
+     - specification fault
+     - Both rules are stated for the base, short and long tables only. The
+       distance table's writes are never held off or dropped by them, so
+       they never move the barrier, which is what the RTL does.
+     - none (the timing cannot be set up at the ports)
+   * - BY-14
+     - A commit of three µops from (7, 0) and a mismatch flush at (7, 1)
+       arrive in one cycle. Commit releases the old mappings of slots 1
+       and 2 and writes the architectural map, while the recovery squashes
+       the same µops and hands their registers back to the list, which
+       leaves a register free that the architectural map names. No rule
+       forbade the case.
+     - specification fault (data corruption if a core does it)
+     - A mismatch flush must name a µop at or past the commit position
+       after that cycle's commit, as an exception does. The recovery
+       asserts it (``a_mismatch_not_committed``).
+     - the assertion in every unit, directed and harness run with the
+       recovery; the harness never commits a load that it will flush
    * - DC-1
      - A declined share takes a spare register placed after the group's
        ordinary allocations. A walk or restore to a branch between the

@@ -521,7 +521,11 @@ Flush
 
 ``flush_ready_o`` is high outside reset. An exception names the µop at the
 commit position after that cycle's commit, and squashes it and every younger
-µop. A bypass mismatch squashes the load and every younger µop.
+µop. A bypass mismatch squashes the load and every younger µop. Like an
+exception, it must name a µop at or past the commit position after that
+cycle's commit, so never one that the commit of the same cycle or an
+earlier one names. A load that mismatches must therefore be held back from
+commit until its flush is sent.
 
 Recovery
 --------
@@ -643,6 +647,8 @@ Requests that meet
        whichever happens first
    * - Commit during an exception recovery
      - not allowed after the flush cycle
+   * - Commit and mismatch flush naming the same µop in one cycle
+     - not allowed: the flush must name a µop past that cycle's commit
    * - Decode group and recovery in one cycle
      - the group is discarded
    * - Dispatch and recovery in one cycle
@@ -860,6 +866,13 @@ the load and every move that reads it are renamed as ordinary µops in that
 cycle. Every other load with a confident prediction that is not bypassed
 (``byp_declined``) is treated the same way: the moves of its group that
 read it are renamed as ordinary µops and make no share.
+
+The predictor's lookup and training rules are given in the architecture
+document (Memory bypass). Its rule that a training write holds off a lookup,
+and its rule that the first group after a mismatch drops the training
+writes of its cycle, concern the base, short and long tables only. Writes
+of the store distance table are never held off or dropped by either rule,
+so neither rule moves the barrier of dropped stores.
 
 Which loads are bypassed depends on predictor state trained at commit, so a
 model follows ``byp_load`` and checks the rules above: the producer exists,

@@ -174,23 +174,14 @@ Weaknesses
 - The age sweep takes a read port from a training load once a word has
   waited three cycles, and its clears take a bank's write port. Both are
   counted in ``train_dropped``.
-- The age sweep and the barrier's retirement were reviewed after they were
-  built, from the interface specification and the architecture note. The
-  two findings below have failing tests and are not fixed.
-- A commit whose load has a dropped store older than it and another
-  dropped store younger than it takes the barrier register for the load,
-  because its own youngest dropped store is younger than the load. The
-  older dropped store then blocks nothing, and the load can learn an
-  older producer of its address. In a loop of sd X, ld X, sd Y and sd Z in
-  one row, followed by ld X in the next row, the first load learns a
-  distance of one row to the second and is predicted in 9 of 12 iterations
-  where it should never be (``review5_barrier_older_dropped_store``).
 - The age sweep's clears take a bank's write port from training at the same
   edge, and every store write lost this way moves the barrier. Among stores
   to scattered doublewords, one a row, 160 of 440 training writes are lost,
   and a load eight rows after its store is predicted in 0 of 40 iterations
   against 40 of 40 when the other stores go to a few fixed doublewords
-  (``review5_sweep_clears_store_stream``).
+  (``review5_sweep_clears_store_stream``, which fails). The fix that gives
+  training writes priority was not built, for its area (design review
+  BY-12).
 - Which loads are bypassed is taken from the block and checked against the
   rules, not predicted: the model does not hold the predictor's tables.
   The predictor is checked cycle by cycle against its own model only in
@@ -219,8 +210,7 @@ Weaknesses
   and had no review of their own: roots that name one register are joined
   instead of declined, the moves that read a predicted load left without
   its bypass are renamed as ordinary µops, and the buffer answers a port
-  without its count. The choice of the trained load and store at commit
-  acceptance had none either.
+  without its count.
 - The sharing buffer's unit testbench does not check the buffer's answers
   on a joining port, which the pipeline never reads and neither the
   interface specification nor the architecture defines.
