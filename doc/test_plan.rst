@@ -877,7 +877,8 @@ The directed tests drive fixed PC bits and a fixed history for each group
 of a loop, so the predictor sees the same load again, and send the PC,
 address and history of each µop at commit. Each starts training after the
 predictor's reset sweep (cycles 0 to 126 after reset), in which every
-training is dropped. No lookup is made in a cycle with a training write, so
+training is dropped. No lookup is made in a cycle with a training write of
+the base, short or long table, so
 ``bypass_pairs`` and ``bypass_rows_full`` commit each iteration whole
 before sending the next. Every load is then looked up and trained once an
 iteration, and is predicted from the third iteration on (a first training
