@@ -638,6 +638,10 @@ through their read ports and clears its old entries at the next edge.
   a whole lap of the sweep has passed without any request.
 - The clear takes the bank's write port. A training write to that bank at
   the same edge is lost and counted, and a lost store moves the barrier.
+  A lost load write does not, even where it stands for the older store of
+  its own request at the same index. The entry then keeps the producer
+  before that store, and a later load of the address can train a distance
+  to a value that the store has overwritten, which costs a mismatch flush.
   A lane that training wrote at the edge of the read is not cleared.
 - A load is counted in ``train_dropped`` once, whether its read, its write
   or both were lost.
@@ -645,10 +649,10 @@ through their read ports and clears its old entries at the next edge.
 The bound follows from commit advancing at most one row a cycle. A lap
 takes at most 4 × 128 = 512 cycles. A check that keeps an entry finds it
 less than 128 rows behind the latest request. While checks go by granules,
-that request's row is at most 258 rows behind the commit row: a lap
+that request's row is at most 259 rows behind the commit row: a lap
 without requests ends at most 256 cycles after the last request, and a
-request reaches the predictor two cycles after C1. Every valid entry is
-therefore less than 128 + 258 + 512 = 898 rows old, and the row difference
+request reaches the predictor three cycles after its acceptance. Every
+valid entry is therefore less than 128 + 259 + 512 = 899 rows old, and the row difference
 of an entry read by training is exact. A clear by age takes
 entries at least 65 rows old, which can give no distance. A clear after a
 lap without requests can take a younger entry when commit has advanced

@@ -359,7 +359,7 @@ built in this release names the test that the test plan holds for it.
      - bypass count
      - An age sweep reads the table through idle ports and clears entries
        two 64-row granules behind the latest request, or all entries after
-       a lap without requests, which keeps every entry under 898 rows old.
+       a lap without requests, which keeps every entry under 899 rows old.
        A request R rows past the barrier retires it, as do two laps
        without requests.
      - predictor unit testbench (``wrap`` and ``barrier_age`` cases)

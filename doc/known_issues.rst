@@ -163,6 +163,13 @@ Weaknesses
   (``review5_sweep_clears_store_stream``, which fails). The fix that gives
   training writes priority was not built, for its area (design review
   BY-12).
+- A load write lost to an age-sweep clear does not move the barrier, even
+  where the load was forwarded from the older store of its own request at
+  the same index and its write stands for that store. A later load of the
+  address can then train a distance to the producer before the store and
+  mismatch until it is trained again. Found by reasoning after the review
+  of the age sweep, whose ``review5_displaced_forwarded_load`` saw no wrong
+  prediction in 400 iterations. Not fixed.
 - Which loads are bypassed is taken from the block and checked against the
   rules, not predicted: the model does not hold the predictor's tables.
   The predictor is checked cycle by cycle against its own model only in
