@@ -71,6 +71,13 @@ Directed top-level tests
    * - ``review_mismatch_all_rows``, ``review_mismatch_after_branch``,
        ``review_retarget_cross_row``, ``review_restore_then_walk``
      - second review cases SR-1, SR-3 and SR-4
+   * - ``review_joined_*``, ``review_*_flight*``, ``review_*_declined*``,
+       ``review_dropped_load_numbering``, ``review_classes_one_number``
+     - review of the joined share roots (design review LS-9 to LS-13) and
+       the cases of it that held
+   * - ``review5_*``
+     - review of the predictor's age sweep, barrier and training choice
+       (design review BY-11 to BY-14) and the cases of it that held
    * - ``exception_restore``
      - exception copy from the architectural map
    * - ``reset_mid_traffic``, ``reset_first_cycle``
