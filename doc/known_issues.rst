@@ -38,24 +38,30 @@ Checks not built or outside CI
   now names, in place of its first test on the plain build. M03 and M31
   were proved equal and M06 found different on that build again, and the
   default and bypass builds were not run again for these rows.
-- ``make formal`` runs the three costliest proofs outside CI, in 36 minutes
-  on three jobs, most of it in ``shared_counts_fp``. CI runs ``make
+- ``make formal`` runs the three costliest proofs outside CI, in 22 minutes
+  on three jobs on the RTL of release 1.0, most of it in
+  ``shared_counts_fp``. CI runs ``make
   formal-ci``, the cover run and the other proofs (see the README).
 - ``make coverage`` measures the default and plain builds only. Left
   unreached are the arm of the free list's pointer distance for two
   pointers on the same lap in both builds, and in the default build one
   branch of the bypass's load age, the three branches of the rename log's
-  memory-kind function, and the lines of ``log_mem`` in R1. Verilator
-  counts the lines of ``log_mem`` as never run although the line that
-  calls it runs in every cycle, and the memory-kind branches were not
-  looked into.
+  memory-kind function, the lines of ``log_mem`` in R1, and in the sharing
+  buffer the clip of a count past the counter limit and the arm of a
+  feature test that the default build never takes. Verilator counts the
+  lines of ``log_mem`` as never run although the line that calls it runs
+  in every cycle, and the memory-kind branches were not looked into.
 - The plain build's coverage figure rests on 23 listed exclusions, most of
   them logic of the features that build leaves out, the share ports whole
   among them. Without them it is 95.3% of lines and 86.1% of branches
   (``make coverage``).
-- ``make planted`` was not run on this release's RTL, and ``make formal``
-  (the three proofs outside CI) ran on the RTL before the rename pipeline
-  was split into modules and R2's pop counts gained their reset.
+- The planted fault P10 (a zombie released again and again) is no longer
+  caught by its first run, ``bypass_recovery_store_reload``, which makes no
+  zombie since the sharing datapath changed. Of the harness runs, only
+  ``zombie_squash_reload`` and ``mismatch_full_rob_dkernel`` make zombies
+  often, and both now require zombie releases. The harness does not check
+  at the end of a run that every zombie made was released, but the drain
+  and free-list checks would see one that never is.
 
 Targets missed
 --------------
@@ -85,55 +91,50 @@ Targets missed
   ``throughput_move_loop`` renames 6.000 µops a cycle with 1,474 moves
   eliminated, in both builds with move elimination.
 - Area ratio. The default build (move elimination and bypass) is 1.444
-  times the plain build in ``make synth`` (19,213 against 13,306 µm²),
-  against at most 1.2. This is the best figure after two rounds of area
-  work, the second of which replaced the rename-side slot ports of the
-  sharing buffer by root ports and removed the pre-decline and the hints.
-  The architecture's area budget splits the 2,660 µm²
-  that the target allows by part, and every part but the RAM macros is
-  over its budget. Against the plain build the default build adds the
-  sharing buffer (2,567 against 1,100 µm²), the predictor's logic (157
-  against 100), the rename log (915 against 330), the pipeline's bypass,
-  share port, chain and decline logic (1,017 against 300), the commit map's
-  training request (166 against 70), the map table (49 against 30, with no
-  hints left, from cells upsized on the failing R2 paths), recovery with
-  the walk's grouping by register (106 against 18) and the free lists'
-  late pop select and decode (220 against none). Root ports took the
-  buffer from 2,921 µm², and removing the hints and the pre-decline took
-  the map table from 252 µm², but the pipeline grew from 911 µm². Of the
-  buffer synthesized alone, the snapshots take about 895 µm² and the six
-  commit lanes with the counters and trim they drive about 895 µm², which
-  leaves no room for the 1,100 µm² budget however the rename side is
-  built. The log's remaining cost is mostly storage that the features
+  times the plain build in ``make synth`` of release 1.0 (19,207 against
+  13,306 µm²), against at most 1.2. This is the best figure after two
+  rounds of area work, the second of which replaced the rename-side slot
+  ports of the sharing buffer by root ports and removed the pre-decline and
+  the hints. The architecture's area budget splits the 2,660 µm² that the
+  target allows by part, and every part but the RAM macros and the map
+  table is over its budget. Against the plain build the default build adds
+  the sharing buffer (2,592 against 1,100 µm²), the predictor's logic (157
+  against 100), the rename log (901 against 330), the pipeline's bypass,
+  share port, chain and decline logic (1,024 against 300), the commit map's
+  training request (170 against 70), the map table (22 against 30),
+  recovery with the walk's grouping by register (109 against 18) and the
+  free lists' late pop select and decode (215 against none). Root ports
+  took the buffer from 2,921 µm², and removing the hints and the
+  pre-decline took the map table from 252 µm², but the pipeline grew from
+  911 µm². Of the buffer synthesized alone, the snapshots take about
+  895 µm² and the six commit lanes with the counters and trim they drive
+  about 895 µm², which leaves no room for the 1,100 µm² budget however the
+  rename side is built. The log's remaining cost is mostly storage that the features
   read: 252 wide-memory bits, 42 rows of 14 lookup bits and 42 row share
   flags, with their write enables and read selects. The commit map's is
   mostly the six slots' PC and address fields held through C1 and the two
   request registers, which keep training in the cycle after C2.
-- Timing of the default build. ``make synth`` of the landed RTL gives
-  -315.0 ps at the slow corner, from the rename log's tail through the
-  walk's compare of the row's registers into recovery's registered compare
-  bits. By group: ``recovery_walk`` -244.6 ps, ``r2``, ``r2_assign`` and
-  ``r2_free_lists`` -198.4 ps (R2 through the share ports, the buffer's
-  answer and the declines into a free list's head), ``r1`` -30.5 ps and
-  ``r2_map`` -27.2 ps. The others meet (``r2_log`` +15.0, ``r1_map_read``
-  +19.3, ``c2`` +71.8, ``r2_dispatch`` +187.7, ``r1_forward`` +197.2). The
-  synthesis estimate with wires, clock tree and port buffers gives
-  -0.3 ps. Synthesis of RTL that differed in small ways, or in no logic of
-  the path, gave a worst slack between -44.8 and -315.0 ps: the same walk
-  path was +114.8 ps in the run before the rename pipeline was split into
-  modules, which touched no logic of the walk, and the plain build moved
-  from +331.1 to +175.5 ps with only the reset of R2's pop counts added.
-  The figures are those of the landed RTL only. After the timing rounds of
-  the earlier release and this one the target is still missed, and the
-  best landed figure is -90.1 ps (the release before the root ports).
-  Layout meets 400 MHz (``make pnr``, README).
+- Timing of the default build. ``make synth`` of release 1.0 gives
+  -68.7 ps at the slow corner, on a path of 56 cells from the walk's entry
+  register in the rename log into R2's bypass state, which no stage group
+  names. Every stage group meets: ``r1`` +30.1 ps, ``r2`` and
+  ``r2_free_lists`` +50.5, ``r2_log`` +55.9, ``r2_assign`` +75.2,
+  ``r1_map_read`` +79.8, ``recovery_walk`` +80.9, ``c2`` +94.5, ``r2_map``
+  +106.4, ``r1_forward`` +166.2, ``r2_dispatch`` +308.3. The synthesis
+  estimate with wires, clock tree and port buffers gives +1.4 ps.
+  Synthesis of RTL that differed in small ways, or in no logic of the
+  path, gave a worst slack between -44.8 and -315.0 ps on the releases
+  before this one. Of the last two changes, each synthesized alone gave
+  -56.9 and -69.7 ps, and both together -68.7 ps. After the timing rounds of the earlier
+  releases the target is still missed. Layout meets 400 MHz (``make pnr``,
+  README).
 - ``bypass_recovery_store_reload`` dispatches 2,442 bypassed loads and
   recovers 35 mismatch flushes, against 2,533 and 37 on the release before
   the root ports (``make test``). The run injects random mispredicts and
   group cuts, and runs of nearly equal RTL gave 2,452 to 2,596, so the
   drop was not traced to one change. ``bypass_store_reload`` went from
   1,613 to 1,758 bypassed loads.
-- ``bypass_mismatch_store_reload`` makes 65 bypasses against the 100 that
+- ``bypass_mismatch_store_reload`` makes 63 bypasses against the 100 that
   the test asks. The figure is the test's own estimate, not a requirement.
   With random group cuts the trained distance keeps changing, so fewer
   loads are predicted. The run finds and recovers mismatches as intended.
@@ -259,8 +260,10 @@ Weaknesses
   so a group with more roots than ports around such a load has two allowed
   outcomes. The reference model tries the load without a number, at its
   own slot and at the first move that reads it, and accepts any of them.
-- The formal build has one share port, so its groups reach the port limit,
-  but ``make formal`` was not run on this RTL.
+- The formal build has one share port, so its groups reach the port limit
+  but never join two roots on one register. Joined roots are checked only
+  by the sharing buffer's testbench, the pipeline's assertions and the
+  harness and directed runs.
 - The elaboration check reads the clock gate wrapper as a black box, and
   then warns that registers clock it through the enables. The warnings are
   expected and the check passes.
