@@ -386,15 +386,15 @@ built in this release names the test that the test plan holds for it.
        were lost and ld X was predicted in none of 40 iterations, against
        40 of 40 with fixed doublewords.
      - accuracy
-     - None in this release. Giving training writes priority needs a held
-       clear per bank (word, lanes still to clear and a wait count), and a
-       pointer per bank so that the forced read stops costing one load in
-       four, about 35 flops or 10 µm² before their selects. This is an
-       estimate from the flop count, not a synthesized figure. The wrap
-       bound would still hold, because a held clear lands within three
-       cycles while the reads go on. The predictor logic is already 157 µm²
-       against its budget of 100 µm², so we do not grow it for an accuracy
-       loss, and the case is listed in the known issues.
+     - None in this release. A held clear per bank (its word, the lanes
+       still to clear and a wait count, forced after three edges, with no
+       age read while a clear stays held) was built and measured but not
+       merged: the stream was predicted in 40 of 40 iterations with 27 of
+       440 writes lost, the predictor logic grew from 157 to 181 µm²,
+       ``make synth`` gave -155.6 ps against -68.7 ps with R1 and R2
+       missing on paths outside the predictor, and the held clear adds a
+       path from the RAM's read data to its read enable. It also had no
+       review of its own. The case is listed in the known issues.
      - directed test ``review5_sweep_clears_store_stream`` (fails, listed)
    * - BY-13
      - Read literally, the rule that a training write holds off a lookup

@@ -161,9 +161,10 @@ Weaknesses
   to scattered doublewords, one a row, 160 of 440 training writes are lost,
   and a load eight rows after its store is predicted in 0 of 40 iterations
   against 40 of 40 when the other stores go to a few fixed doublewords
-  (``review5_sweep_clears_store_stream``, which fails). The fix that gives
-  training writes priority was not built, for its area (design review
-  BY-12).
+  (``review5_sweep_clears_store_stream``, which fails). A fix that gives
+  training writes priority was built and measured but is not in release
+  1.0, for its timing in ``make synth`` and a review it has not had
+  (design review BY-12).
 - A load write lost to an age-sweep clear does not move the barrier, even
   where the load was forwarded from the older store of its own request at
   the same index and its write stands for that store. A later load of the
