@@ -48,6 +48,73 @@ void commit_everything(Bench& b) {
   b.auto_resolve = false;
 }
 
+namespace steps {
+
+std::string group_name(unsigned group) { return "group " + std::to_string(group); }
+
+uint64_t completed(Bench& b, unsigned group) {
+  const DispatchRecord* record = b.dispatched(group);
+  b.check(record != nullptr, group_name(group) + " was never dispatched");
+  return record ? record->cycle - 1 : 0;
+}
+
+const DispatchSlot* slot_of(Bench& b, unsigned group, unsigned slot) {
+  const DispatchRecord* record = b.dispatched(group);
+  return record ? &record->out.slot[slot] : nullptr;
+}
+
+// TRACE CHECKS
+unsigned events_at(Bench& b, uint64_t cycle, const std::function<unsigned(const Events&)>& pick) {
+  unsigned total = 0;
+  b.count_events([&](const Cycle& c) {
+    if (c.cycle == cycle) total += pick(c.events);
+    return false;
+  });
+  return total;
+}
+
+void expect_used(Bench& b, unsigned expected, const std::string& what) {
+  std::ostringstream text;
+  text << what << ": share_used " << b.last().status.share_used << ", expected " << expected;
+  b.check(b.last().status.share_used == expected, text.str());
+}
+
+// PREDICTOR TRAINING
+Slot op(uint32_t word) { return Slot{word}; }
+
+Group at(uint32_t pc, Group group) {
+  for (unsigned i = 0; i < group.size(); i++) group[i].pc = pc + 4 * i;
+  return group;
+}
+
+bool needs(Bench& b, bool bypass) {
+  const bool ok = b.cfg().movelim && (!bypass || b.cfg().membyp);
+  b.check(ok, bypass ? "this test needs the default build" : "this test needs a build with move elimination");
+  return ok;
+}
+
+// The predictor drops every training during its reset sweep (cycles 0 to
+// 126 after reset), so a test waits until the sweep has ended.
+void prepare_predictor(Bench& b) {
+  constexpr unsigned kSweepEnd = 130;
+  if (b.since_reset() < kSweepEnd) b.run(static_cast<unsigned>(kSweepEnd - b.since_reset()));
+  b.fixed_history = 0;
+}
+
+// Each iteration is committed whole before the next is sent, so no training
+// write takes the port of a lookup.
+void train(Bench& b, const std::vector<Group>& body, unsigned iterations) {
+  for (unsigned k = 0; k < iterations && !b.failed(); k++) {
+    std::vector<unsigned> ids;
+    for (const Group& group : body) ids.push_back(b.send(group));
+    wait_dispatch(b, ids.back());
+    commit_everything(b);
+  }
+}
+
+}  // namespace steps
+
+// RECOVERY TIMING
 void stand_in_mismatch(Bench& b, unsigned row, unsigned slot) {
   b.tlm().allow_any_mismatch_target(true);
   b.flush(FlushKind::Mismatch, row, slot);

@@ -38,6 +38,30 @@ DispatchRecord wait_dispatch(Bench& b, unsigned group);
 std::vector<DispatchRecord> send_all(Bench& b, const std::vector<Group>& groups);
 void commit_everything(Bench& b);
 
+// Other test files keep local steps of these names. They are placed in a
+// namespace of their own so that argument-dependent lookup of a Bench or a
+// Group does not make those calls ambiguous.
+namespace steps {
+
+std::string group_name(unsigned group);
+uint64_t completed(Bench& b, unsigned group);  // cycle in which the group left rename
+const DispatchSlot* slot_of(Bench& b, unsigned group, unsigned slot);
+
+// TRACE CHECKS
+// A trace cycle keeps its own event counts, which show at the port a cycle later.
+unsigned events_at(Bench& b, uint64_t cycle, const std::function<unsigned(const Events&)>& pick);
+void expect_used(Bench& b, unsigned expected, const std::string& what);
+
+// PREDICTOR TRAINING
+Slot op(uint32_t word);
+Group at(uint32_t pc, Group group);  // fixed PCs, so the predictor sees the group again
+bool needs(Bench& b, bool bypass);   // bypass: the default build, else move elimination
+void prepare_predictor(Bench& b);
+void train(Bench& b, const std::vector<Group>& body, unsigned iterations);
+
+}  // namespace steps
+
+// RECOVERY TIMING
 // A mismatch flush at any µop. Only a bypassed load may be named, but this
 // reaches the mismatch recovery in builds that never bypass.
 void stand_in_mismatch(Bench& b, unsigned row, unsigned slot);

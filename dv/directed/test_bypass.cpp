@@ -9,6 +9,7 @@ namespace rmr {
 namespace {
 
 using namespace insn;
+using namespace steps;
 
 constexpr unsigned kBaseReg = 10;  // x10 holds the buffer address
 constexpr uint64_t kBuffer = 0x2000;
@@ -19,7 +20,6 @@ constexpr uint64_t kBuffer = 0x2000;
 constexpr unsigned kTraining = 10;
 constexpr unsigned kChecked = 6;  // iterations checked after training
 
-Slot op(uint32_t word) { return Slot{word}; }
 Slot access(uint32_t word, uint64_t offset) { return Slot{word, false, -1, kBuffer + offset}; }
 
 Slot filler(unsigned index) {
@@ -41,13 +41,8 @@ struct Loop {
   std::vector<std::vector<unsigned>> ids;  // per iteration, per group
 };
 
-// The predictor drops every training during its reset sweep (cycles 0 to
-// 126 after reset), so a test waits until it has ended.
-constexpr unsigned kSweepEnd = 130;
-
 void prepare(Bench& b, unsigned commit_delay) {
-  if (b.since_reset() < kSweepEnd) b.run(static_cast<unsigned>(kSweepEnd - b.since_reset()));
-  b.fixed_history = 0;
+  prepare_predictor(b);
   b.auto_commit = true;
   b.auto_resolve = true;
   b.commit_delay = commit_delay;
@@ -80,11 +75,6 @@ Loop run_trained_loop(Bench& b, const std::vector<Group>& body, unsigned iterati
   b.auto_commit = true;
   b.auto_resolve = true;
   return loop;
-}
-
-const DispatchSlot* slot_of(Bench& b, unsigned group, unsigned slot) {
-  const DispatchRecord* record = b.dispatched(group);
-  return record ? &record->out.slot[slot] : nullptr;
 }
 
 // Iterations among the last `last` whose load took the value register of the

@@ -9,12 +9,11 @@ namespace rmr {
 namespace {
 
 using namespace insn;
+using namespace steps;
 
 constexpr uint32_t mv(uint32_t rd, uint32_t rs) { return addi(rd, rs, 0); }
 constexpr unsigned kBase = 10;  // x10 holds the buffer address
 constexpr uint64_t kBuffer = 0x2800;
-
-std::string group_name(unsigned group) { return "group " + std::to_string(group); }
 
 void scripted(Bench& b) {
   b.auto_commit = false;
@@ -22,35 +21,8 @@ void scripted(Bench& b) {
   b.dispatch_ready = true;
 }
 
-bool needs_moves(Bench& b) {
-  b.check(b.cfg().movelim, "this test needs a build with move elimination");
-  return b.cfg().movelim;
-}
-
-bool needs_both(Bench& b) {
-  b.check(b.cfg().movelim && b.cfg().membyp, "this test needs the default build");
-  return b.cfg().movelim && b.cfg().membyp;
-}
-
-// The events of a cycle show at the port in the next one, and the trace
-// keeps each cycle with its own counts.
-unsigned events_at(Bench& b, uint64_t cycle, unsigned Events::*field) {
-  unsigned total = 0;
-  b.count_events([&](const Cycle& c) {
-    if (c.cycle == cycle) total += c.events.*field;
-    return false;
-  });
-  return total;
-}
-
 bool flag_at(Bench& b, uint64_t cycle, bool Events::*field) {
   return b.count_events([&](const Cycle& c) { return c.cycle == cycle && c.events.*field; }) > 0;
-}
-
-uint64_t completed(Bench& b, unsigned group) {
-  const DispatchRecord* record = b.dispatched(group);
-  b.check(record != nullptr, group_name(group) + " was never dispatched");
-  return record ? record->cycle - 1 : 0;
 }
 
 void expect_elim(Bench& b, unsigned group, unsigned slot, bool eliminated, const std::string& what) {
@@ -64,27 +36,13 @@ void expect_elim(Bench& b, unsigned group, unsigned slot, bool eliminated, const
   b.check(ok, text.str());
 }
 
-void expect_used(Bench& b, unsigned expected, const std::string& what) {
-  std::ostringstream text;
-  text << what << ": share_used " << b.last().status.share_used << ", expected " << expected;
-  b.check(b.last().status.share_used == expected, text.str());
-}
-
-// Fixed PCs and history, so the predictor sees each iteration's load again.
-Group at(uint32_t pc, Group group) {
-  for (unsigned i = 0; i < group.size(); i++) group[i].pc = pc + 4 * i;
-  return group;
-}
-
 Slot access(uint32_t word) { return Slot{word, false, -1, kBuffer}; }
 
 // Trains a store group and a load group a row apart, committing each
 // iteration whole so that no lookup meets a training write. Returns the
 // group numbers of the last iteration.
-std::pair<unsigned, unsigned> train(Bench& b, const Group& store, const Group& load, unsigned iterations) {
-  constexpr unsigned kSweepEnd = 130;  // the predictor drops every training before this
-  if (b.since_reset() < kSweepEnd) b.run(static_cast<unsigned>(kSweepEnd - b.since_reset()));
-  b.fixed_history = 0;
+std::pair<unsigned, unsigned> train_pair(Bench& b, const Group& store, const Group& load, unsigned iterations) {
+  prepare_predictor(b);
   b.commit_delay = 1;
   std::pair<unsigned, unsigned> last{0, 0};
   for (unsigned k = 0; k < iterations && !b.failed(); k++) {
@@ -132,7 +90,7 @@ unsigned rd_of(Bench& b, unsigned group, unsigned slot) {
 // declined whole, the others take one new entry each, and the declined
 // moves take registers in slot order in the same cycle.
 void ports_roots_past_limit(Bench& b) {
-  if (!needs_moves(b)) return;
+  if (!needs(b, false)) return;
   scripted(b);
   const unsigned ports = ports_of(b);
   b.check(ports < b.cfg().width, "this test needs fewer ports than slots");
@@ -162,7 +120,7 @@ void ports_roots_past_limit(Bench& b) {
 // the declined move has its root and a later rank, so it is declined too and
 // reads the declined move's register, as does an add.
 void ports_root_past_limit_read_by_move(Bench& b) {
-  if (!needs_moves(b)) return;
+  if (!needs(b, false)) return;
   scripted(b);
   const unsigned ports = ports_of(b);
   b.check(ports + 2 <= b.cfg().width, "this test needs two slots past the ports");
@@ -200,7 +158,7 @@ void ports_root_past_limit_read_by_move(Bench& b) {
 // three, beside a second root. The shares of the first root are accepted in
 // slot order up to the limit and the last two declined for saturation.
 void ports_shares_past_counter_limit(Bench& b) {
-  if (!needs_moves(b)) return;
+  if (!needs(b, false)) return;
   scripted(b);
   define_sources(b);
   const auto setup = send_all(b, {{{mv(20, 1)}, {mv(21, 1)}, {mv(22, 1)}, {mv(23, 1)}}});
@@ -232,7 +190,7 @@ void ports_shares_past_counter_limit(Bench& b) {
 // because its root has the lower number, so the move of x5 is the one
 // declined although it sits in an older slot than the second move of x1.
 void ports_one_register_two_names(Bench& b) {
-  if (!needs_moves(b)) return;
+  if (!needs(b, false)) return;
   scripted(b);
   const auto setup = send_all(b, {{{addi(1, 0, 5)}, {mv(5, 1)}},
                                   {{mv(21, 1)}, {mv(22, 1)}, {mv(23, 1)}, {mv(24, 1)}}});
@@ -265,7 +223,7 @@ void ports_one_register_two_names(Bench& b) {
 // group also shares while the register has no entry. The two roots join in
 // either order, and the register takes one entry for both shares.
 void ports_bypass_and_move_one_register(Bench& b) {
-  if (!needs_both(b)) return;
+  if (!needs(b, true)) return;
   for (const bool load_first : {false, true}) {
     const uint32_t pc = load_first ? 0xf40 : 0xf00;
     const Group store = at(pc, {{addi(5, 5, 1)}, access(sd(5, kBase, 0))});
@@ -276,7 +234,7 @@ void ports_bypass_and_move_one_register(Bench& b) {
     const std::string what = load_first ? "load before the move" : "move before the load";
     unsigned predicted = 0;
     for (unsigned k = 0; k < 12 && !b.failed(); k++) {
-      const auto ids = train(b, store, load, 1);
+      const auto ids = train_pair(b, store, load, 1);
       const DispatchRecord* s = b.dispatched(ids.first);
       const DispatchRecord* l = b.dispatched(ids.second);
       if (!s || !l) continue;
@@ -306,7 +264,7 @@ void ports_bypass_and_move_one_register(Bench& b) {
 // other roots, so that its root is the fifth, and then in slot 0 with four
 // moves after it, so that the last move's root is the fifth.
 void ports_bypass_among_roots(Bench& b) {
-  if (!needs_both(b)) return;
+  if (!needs(b, true)) return;
   const unsigned ports = ports_of(b);
   b.check(ports == 4, "this test is scripted for four ports");
   if (b.failed()) return;
@@ -322,7 +280,7 @@ void ports_bypass_among_roots(Bench& b) {
     const std::string what = load_first ? "bypass as the first root" : "bypass as the fifth root";
     unsigned predicted = 0;
     for (unsigned k = 0; k < 12 && !b.failed(); k++) {
-      const auto ids = train(b, store, load, 1);
+      const auto ids = train_pair(b, store, load, 1);
       const DispatchRecord* s = b.dispatched(ids.first);
       const DispatchRecord* l = b.dispatched(ids.second);
       if (!s || !l) continue;
@@ -367,7 +325,7 @@ void ports_bypass_among_roots(Bench& b) {
 // walk. Each register is given back on its own port with its count, and
 // every entry is freed.
 void ports_walk_four_roots(Bench& b) {
-  if (!needs_moves(b)) return;
+  if (!needs(b, false)) return;
   scripted(b);
   define_sources(b);
   commit_everything(b);
@@ -400,7 +358,7 @@ void ports_walk_four_roots(Bench& b) {
 // one after leave the restored count one below the limit. The setup moves
 // are never overwritten, so no trim takes the count down.
 void ports_snapshot_capture_counts(Bench& b) {
-  if (!needs_moves(b)) return;
+  if (!needs(b, false)) return;
   scripted(b);
   const Slot branch = {bne(5, 6, 64), true};
   for (const bool split : {false, true}) {
@@ -437,14 +395,12 @@ void ports_snapshot_capture_counts(Bench& b) {
 // completes is predicted and fails the flight test, so its bypass is not
 // offered. The load and the move that reads it are renamed as ordinary µops.
 void ports_load_leaves_flight_read_by_move(Bench& b) {
-  if (!needs_both(b)) return;
+  if (!needs(b, true)) return;
   const Group store = at(0xb80, {access(sd(5, kBase, 32)), {addi(5, 5, 1)}});
   const Group first = at(0xba0, {{add(24, 25, 26)}});
   const Group second = at(0xbc0, {{add(27, 25, 26)}});
   const Group load = at(0xbe0, {access(ld(6, kBase, 32)), {mv(7, 6)}});
-  constexpr unsigned kSweepEnd = 130;
-  if (b.since_reset() < kSweepEnd) b.run(static_cast<unsigned>(kSweepEnd - b.since_reset()));
-  b.fixed_history = 0;
+  prepare_predictor(b);
   b.commit_delay = 1;
   unsigned bypassed = 0;
   for (unsigned k = 0; k < 10 && !b.failed(); k++) {
@@ -480,11 +436,11 @@ void ports_load_leaves_flight_read_by_move(Bench& b) {
 // one entry with both shares, and the walk after a mismatch flush of the
 // load gives both back.
 void review_ls1_store_data_allocated(Bench& b) {
-  if (!needs_both(b)) return;
+  if (!needs(b, true)) return;
   const Group group = at(0xe40, {{add(5, 3, 4)}, access(sd(5, kBase, 8)), access(ld(6, kBase, 8)), {mv(7, 5)}});
   unsigned predicted = 0;
   for (unsigned k = 0; k < 12 && !b.failed(); k++) {
-    const auto ids = train(b, {{addi(3, 3, 1)}}, group, 1);
+    const auto ids = train_pair(b, {{addi(3, 3, 1)}}, group, 1);
     const DispatchRecord* d = b.dispatched(ids.second);
     if (!d) continue;
     const uint64_t done = d->cycle - 1;
@@ -523,12 +479,12 @@ void review_ls1_store_data_allocated(Bench& b) {
 // committed overwrites give six trims although only two commits retired a
 // share.
 void review_ls5_bypass_declined_at_limit(Bench& b) {
-  if (!needs_both(b)) return;
+  if (!needs(b, true)) return;
   const Group store = at(0xd80, {access(sd(1, kBase, 16))});
   const Group load = at(0xda0, {access(ld(6, kBase, 16))});
   unsigned predicted = 0;
   for (unsigned k = 0; k < 10 && !b.failed(); k++) {
-    const auto ids = train(b, store, load, 1);
+    const auto ids = train_pair(b, store, load, 1);
     const DispatchRecord* l = b.dispatched(ids.second);
     predicted += l && flag_at(b, l->cycle - 1, &Events::byp_predicted);
   }
@@ -576,7 +532,7 @@ void review_ls5_bypass_declined_at_limit(Bench& b) {
 // a root number is left open, so the fourth move after it is either the
 // fourth or the fifth root. A move that reads the load is mapped to p0.
 void review_ls6_p0_bypass_numbering(Bench& b) {
-  if (!needs_both(b)) return;
+  if (!needs(b, true)) return;
   define_sources(b);
   commit_everything(b);
   const Group store = at(0xe80, {access(sd(0, kBase, 24))});
@@ -584,7 +540,7 @@ void review_ls6_p0_bypass_numbering(Bench& b) {
                                 {mv(24, 6)}});
   unsigned bypassed = 0;
   for (unsigned k = 0; k < 12 && !b.failed(); k++) {
-    const auto ids = train(b, store, load, 1);
+    const auto ids = train_pair(b, store, load, 1);
     const DispatchRecord* l = b.dispatched(ids.second);
     if (!l || !l->out.slot[0].byp_load) continue;
     bypassed++;
@@ -608,7 +564,7 @@ void review_ls6_p0_bypass_numbering(Bench& b) {
 // LS-8. The formal build has one share port, so a group of two moves from
 // two registers declines the second root.
 void review_ls8_one_port(Bench& b) {
-  if (!needs_moves(b)) return;
+  if (!needs(b, false)) return;
   scripted(b);
   send_all(b, {{{addi(1, 0, 5)}, {addi(2, 0, 6)}}});
   b.run(2);
@@ -626,7 +582,7 @@ void review_ls8_one_port(Bench& b) {
 // older slots. Each new register is a root of its own, so each takes an
 // entry, and each move reads its own root.
 void ports_two_new_roots(Bench& b) {
-  if (!needs_moves(b)) return;
+  if (!needs(b, false)) return;
   scripted(b);
   b.check(ports_of(b) >= 2, "this test needs two share ports");
   const unsigned id = b.send({{addi(11, 0, 1)}, {addi(12, 0, 2)}, {mv(13, 11)}, {mv(14, 12)}});

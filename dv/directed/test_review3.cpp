@@ -10,66 +10,16 @@ namespace rmr {
 namespace {
 
 using namespace insn;
+using namespace steps;
 
 constexpr uint32_t mv(uint32_t rd, uint32_t rs) { return addi(rd, rs, 0); }
 constexpr unsigned kBaseReg = 10;  // x10 holds the buffer address
 constexpr uint64_t kBuffer = 0x2000;
-constexpr unsigned kSweepEnd = 130;  // the predictor's reset sweep
 constexpr unsigned kTraining = 10;
 constexpr unsigned kFirstSink = 20;  // x20 to x26 take the saturating shares
 constexpr unsigned kSettle = 5;      // a commit's release is on the list three cycles after it
 
-Slot op(uint32_t word) { return Slot{word}; }
 Slot access(uint32_t word, uint64_t offset) { return Slot{word, false, -1, kBuffer + offset}; }
-
-Group at(uint32_t pc, Group group) {
-  for (unsigned i = 0; i < group.size(); i++) group[i].pc = pc + 4 * i;
-  return group;
-}
-
-std::string group_name(unsigned group) { return "group " + std::to_string(group); }
-
-bool needs(Bench& b, bool bypass) {
-  const bool ok = b.cfg().movelim && (!bypass || b.cfg().membyp);
-  b.check(ok, bypass ? "this test needs the default build" : "this test needs a build with move elimination");
-  return ok;
-}
-
-void prepare_predictor(Bench& b) {
-  if (b.since_reset() < kSweepEnd) b.run(static_cast<unsigned>(kSweepEnd - b.since_reset()));
-  b.fixed_history = 0;
-}
-
-// Each iteration is committed whole before the next is sent, so no training
-// write takes the port of a lookup.
-void train(Bench& b, const std::vector<Group>& body) {
-  for (unsigned k = 0; k < kTraining && !b.failed(); k++) {
-    std::vector<unsigned> ids;
-    for (const Group& group : body) ids.push_back(b.send(group));
-    wait_dispatch(b, ids.back());
-    commit_everything(b);
-  }
-}
-
-const DispatchSlot* slot_of(Bench& b, unsigned group, unsigned slot) {
-  const DispatchRecord* record = b.dispatched(group);
-  return record ? &record->out.slot[slot] : nullptr;
-}
-
-uint64_t completed(Bench& b, unsigned group) {
-  const DispatchRecord* record = b.dispatched(group);
-  b.check(record != nullptr, group_name(group) + " was never dispatched");
-  return record ? record->cycle - 1 : 0;
-}
-
-unsigned events_at(Bench& b, uint64_t cycle, const std::function<unsigned(const Events&)>& pick) {
-  unsigned total = 0;
-  b.count_events([&](const Cycle& c) {
-    if (c.cycle == cycle) total += pick(c.events);
-    return false;
-  });
-  return total;
-}
 
 // Commits, one request a cycle, every µop older than the given row.
 void commit_rows_before(Bench& b, unsigned row) {
@@ -136,7 +86,7 @@ void review_p0_bypass_leaves_flight(Bench& b) {
   std::vector<Group> body = {s_group()};
   for (unsigned r = 0; r < kFillRows; r++) body.push_back(fill_group(r, 0));
   body.push_back(g_group());
-  train(b, body);
+  train(b, body, kTraining);
 
   // x11 to x16 get registers of their own, which the first fill row releases
   send_all(b, {{op(addi(11, 0, 1)), op(addi(12, 0, 2)), op(addi(13, 0, 3)), op(addi(14, 0, 4)), op(addi(15, 0, 5)),
@@ -222,7 +172,7 @@ void review_decline_shifts_allocation(Bench& b) {
   prepare_predictor(b);
   b.auto_commit = true;
   b.auto_resolve = true;
-  train(b, {f2_group()});
+  train(b, {f2_group()}, kTraining);
   commit_everything(b);
   if (b.failed()) return;
 
@@ -347,7 +297,7 @@ void review_retired_floor(Bench& b) {
   prepare_predictor(b);
   b.auto_commit = true;
   b.auto_resolve = true;
-  train(b, {f4_a(), f4_b(), f4_o1(), f4_load()});
+  train(b, {f4_a(), f4_b(), f4_o1(), f4_load()}, kTraining);
 
   // The last trained load leaves an entry on x8's register until x8 is rewritten
   send_all(b, {{op(addi(8, 0, 1))}});

@@ -9,61 +9,16 @@ namespace rmr {
 namespace {
 
 using namespace insn;
+using namespace steps;
 
 constexpr uint32_t mv(uint32_t rd, uint32_t rs) { return addi(rd, rs, 0); }
 constexpr unsigned kBaseReg = 10;  // x10 holds the buffer address
 constexpr uint64_t kBuffer = 0x3000;
-constexpr unsigned kSweepEnd = 130;  // the predictor's reset sweep
 constexpr unsigned kTraining = 10;
 constexpr unsigned kFirstSink = 20;  // x20 to x26 take the saturating shares
 constexpr unsigned kSettle = 5;
 
-Slot op(uint32_t word) { return Slot{word}; }
 Slot access(uint32_t word, uint64_t offset) { return Slot{word, false, -1, kBuffer + offset}; }
-
-Group at(uint32_t pc, Group group) {
-  for (unsigned i = 0; i < group.size(); i++) group[i].pc = pc + 4 * i;
-  return group;
-}
-
-std::string group_name(unsigned group) { return "group " + std::to_string(group); }
-
-bool needs(Bench& b, bool bypass) {
-  const bool ok = b.cfg().movelim && (!bypass || b.cfg().membyp);
-  b.check(ok, bypass ? "this test needs the default build" : "this test needs a build with move elimination");
-  return ok;
-}
-
-void prepare_predictor(Bench& b) {
-  if (b.since_reset() < kSweepEnd) b.run(static_cast<unsigned>(kSweepEnd - b.since_reset()));
-  b.fixed_history = 0;
-  b.commit_delay = 1;
-}
-
-// Each iteration is committed whole, so no training write takes a lookup's port
-void train(Bench& b, const std::vector<Group>& body) {
-  for (unsigned k = 0; k < kTraining && !b.failed(); k++) {
-    std::vector<unsigned> ids;
-    for (const Group& group : body) ids.push_back(b.send(group));
-    wait_dispatch(b, ids.back());
-    commit_everything(b);
-  }
-}
-
-uint64_t completed(Bench& b, unsigned group) {
-  const DispatchRecord* record = b.dispatched(group);
-  b.check(record != nullptr, group_name(group) + " was never dispatched");
-  return record ? record->cycle - 1 : 0;
-}
-
-unsigned events_at(Bench& b, uint64_t cycle, const std::function<unsigned(const Events&)>& pick) {
-  unsigned total = 0;
-  b.count_events([&](const Cycle& c) {
-    if (c.cycle == cycle) total += pick(c.events);
-    return false;
-  });
-  return total;
-}
 
 std::string declines_at(Bench& b, uint64_t cycle) {
   std::ostringstream text;
@@ -71,12 +26,6 @@ std::string declines_at(Bench& b, uint64_t cycle) {
        << " decline_full " << events_at(b, cycle, [](const Events& e) { return e.decline_full; }) << " decline_ports "
        << events_at(b, cycle, [](const Events& e) { return e.decline_ports; });
   return text.str();
-}
-
-void expect_used(Bench& b, unsigned expected, const std::string& what) {
-  std::ostringstream text;
-  text << what << ": share_used " << b.last().status.share_used << ", expected " << expected;
-  b.check(b.last().status.share_used == expected, text.str());
 }
 
 // An allocation and up to seven shares on distinct sinks. Seven leave
@@ -121,8 +70,9 @@ Group reader_group() {
 void review_bypass_declined_with_reader(Bench& b) {
   if (!needs(b, true)) return;
   prepare_predictor(b);
+  b.commit_delay = 1;
   send_all(b, {{op(addi(1, 0, 4))}});
-  train(b, {reader_store(), reader_group()});
+  train(b, {reader_store(), reader_group()}, kTraining);
   commit_everything(b);
   if (b.failed()) return;
 
@@ -162,8 +112,9 @@ Group data_group() {
 void review_store_data_through_declined_move(Bench& b) {
   if (!needs(b, true)) return;
   prepare_predictor(b);
+  b.commit_delay = 1;
   send_all(b, {{op(addi(3, 0, 4))}});
-  train(b, {data_group()});
+  train(b, {data_group()}, kTraining);
   commit_everything(b);
   if (b.failed()) return;
 
@@ -236,7 +187,7 @@ void bypass_leaves_flight(Bench& b, Order order) {
                                         : "move of x1 before the load";
 
   send_all(b, {{op(addi(1, 0, 9))}});
-  train(b, {s_group(pc), h_group(pc), g_group(pc, order)});
+  train(b, {s_group(pc), h_group(pc), g_group(pc, order)}, kTraining);
 
   // x1 takes a fresh register, and the trained mappings are overwritten
   send_all(b, {{op(addi(1, 0, 21)), op(addi(2, 0, 22)), op(addi(3, 0, 23)), op(addi(4, 0, 24))}});
@@ -311,6 +262,7 @@ void bypass_leaves_flight(Bench& b, Order order) {
 void review_joined_bypass_leaves_flight(Bench& b) {
   if (!needs(b, true)) return;
   prepare_predictor(b);
+  b.commit_delay = 1;
   bypass_leaves_flight(b, Order::MoveFirst);
   if (!b.failed()) bypass_leaves_flight(b, Order::LoadFirst);
 }
@@ -321,9 +273,10 @@ void review_joined_bypass_leaves_flight(Bench& b) {
 void review_joined_bypass_commit_in_r1(Bench& b) {
   if (!needs(b, true)) return;
   prepare_predictor(b);
+  b.commit_delay = 1;
   const uint32_t pc = 0x1500;
   send_all(b, {{op(addi(1, 0, 9))}});
-  train(b, {s_group(pc), h_group(pc), g_group(pc, Order::MoveFirst)});
+  train(b, {s_group(pc), h_group(pc), g_group(pc, Order::MoveFirst)}, kTraining);
   for (unsigned delay = 0; delay < 5 && !b.failed(); delay++) {
     send_all(b, {{op(addi(1, 0, 21)), op(addi(2, 0, 22)), op(addi(3, 0, 23)), op(addi(4, 0, 24))}});
     commit_everything(b);
@@ -356,6 +309,7 @@ void review_joined_bypass_commit_in_r1(Bench& b) {
 void review_bypass_leaves_flight_in_r2(Bench& b) {
   if (!needs(b, true)) return;
   prepare_predictor(b);
+  b.commit_delay = 1;
   bypass_leaves_flight(b, Order::LoadAlone);
 }
 
@@ -379,8 +333,9 @@ Group fresh_sources() {
 void review_dropped_load_numbering(Bench& b) {
   if (!needs(b, true)) return;
   prepare_predictor(b);
+  b.commit_delay = 1;
   send_all(b, {fresh_sources()});
-  train(b, {kind_store(true), kind_load()});
+  train(b, {kind_store(true), kind_load()}, kTraining);
   send_all(b, {fresh_sources(), {op(addi(20, 0, 6)), op(addi(21, 0, 7)), op(addi(22, 0, 8)), op(addi(23, 0, 9))}});
   commit_everything(b);
   b.run(kSettle);
@@ -419,7 +374,8 @@ Group entry_group() {
 void review_joined_new_register_free_entries(Bench& b) {
   if (!needs(b, true)) return;
   prepare_predictor(b);
-  train(b, {entry_group()});
+  b.commit_delay = 1;
+  train(b, {entry_group()}, kTraining);
   send_all(b, {{op(addi(5, 0, 1)), op(addi(6, 0, 2)), op(addi(7, 0, 3)), op(addi(8, 0, 4)), op(addi(14, 0, 5))},
                {op(addi(9, 0, 6)), op(addi(13, 0, 7))}});
   commit_everything(b);
