@@ -144,16 +144,16 @@ The proofs of the register invariants on the RTL of release 1.0, each
 bounded from reset on the formal build (two wide, two ROB rows, two-bit
 counters, one share port), with the solver time of each task. On three
 jobs `make formal` took 22 min 27 s of wall clock on a loaded machine, and
-`make formal-ci` 9 min 24 s in the CI run below, beside the other lanes.
+`make formal-ci` 8 min 18 s in the CI run below, beside the other lanes.
 
 | Task | Kind | Depth | Target | Result | Solver time |
 |---|---|---|---|---|---|
-| `free_or_mapped_int` | bmc | 11 | `make formal-ci` | pass | 8:55 |
-| `free_or_mapped_fp_high` | bmc | 11 | `make formal-ci` | pass | 7:40 |
-| `alloc_unmapped` | bmc | 11 | `make formal-ci` | pass | 3:55 |
-| `drain_lists` | bmc | 11 | `make formal-ci` | pass | 0:48 |
-| `drain_buffer` | bmc | 11 | `make formal-ci` | pass | 0:32 |
-| `reach` | cover | 13 | `make formal-ci` | every cover reached, the features by step 10 | 1:05 |
+| `free_or_mapped_int` | bmc | 11 | `make formal-ci` | pass | 6:57 |
+| `free_or_mapped_fp_high` | bmc | 11 | `make formal-ci` | pass | 5:55 |
+| `alloc_unmapped` | bmc | 11 | `make formal-ci` | pass | 3:13 |
+| `drain_lists` | bmc | 11 | `make formal-ci` | pass | 0:26 |
+| `drain_buffer` | bmc | 11 | `make formal-ci` | pass | 0:18 |
+| `reach` | cover | 13 | `make formal-ci` | every cover reached, the features by step 10 | 0:46 |
 | `free_or_mapped_fp_low` | bmc | 11 | `make formal` | pass | 8:11 |
 | `shared_counts_int` | bmc | 11 | `make formal` | pass | 4:37 |
 | `shared_counts_fp` | bmc | 11 | `make formal` | pass | 22:16 |
@@ -213,10 +213,10 @@ runs the rest. Each check writes its own log, and a lane's logs are
 printed when the lane ends. The run closes with a table of the checks and their times and a line
 `checks: N passed, N failed`, and it fails when any check fails or runs
 past 90 minutes. On a clean clone of release 1.0 with an empty HOME it
-passed all seven checks (the programs and the six) in 13 min 42 s of wall
-clock on eight cores: test 11 min 22 s (297 of 302 pass, the 5 others
-listed), coverage 13 min 40 s, formal-ci 9 min 25 s, mutants 12 min 29 s
-(56 rows killed) and lint 2 min 4 s.
+passed all seven checks (the programs and the six) in 12 min 14 s of wall
+clock on eight cores: test 11 min 2 s (297 of 302 pass, the 5 others
+listed), coverage 12 min 11 s, formal-ci 8 min 19 s, mutants 11 min 32 s
+(56 rows killed) and lint 2 min 25 s.
 
 ## Layout
 
