@@ -934,6 +934,26 @@ zombie.
      - a load bypassed from ``sd x0`` takes p0 and a move of it too, and the
        move of the fourth other register is accepted or declined for the
        ports as the load's numbering is left open (LS-6)
+   * - ``bypass_p0_last_group_past_ports``
+     - a loop of a counter group ending ``sd x0`` and a load group offered
+       every cycle and committed a row at a time: each predicted load and
+       the move that reads it are mapped to p0 without a share, first with
+       the load's root fourth and then, after a fourth move is added ahead
+       of it, fifth. Each predicted group counts ``byp_made`` and no
+       decline. This test and the four below run on the default build only,
+       because the load's root is past the ports only behind moves
+   * - ``bypass_p0_zero_idiom_last_group``, ``bypass_p0_log_producer_past_ports``
+     - the same with the load's root fifth, where the store's data is p0
+       through a zero idiom of the group ahead, or the store is two rows
+       ahead and read from the rename log
+   * - ``bypass_p0_same_group_past_ports``
+     - the ``sd x0`` after four moves in the load's own group, which leaves
+       no slot for a move of the load, so the next group's move of the
+       load's register finds p0
+   * - ``bypass_register_last_group_past_ports``
+     - the store of the group ahead holds a register of its own, so the
+       fifth root's bypass is declined once for the ports and the load and
+       its move take new registers
    * - ``review_ls8_one_port``
      - two moves of two registers: on the formal build, with one port, the
        second root is declined for the ports, and on the movelim build both

@@ -95,6 +95,7 @@ int main(int argc, char** argv) {
   rmr::add_bypass_tests(tests);
   rmr::add_decline_tests(tests);
   rmr::add_port_tests(tests);
+  rmr::add_p0_bypass_tests(tests);
   if (list) {
     for (const rmr::TestCase& t : tests) std::printf("%s\n", t.name);
     return 0;

@@ -30,6 +30,7 @@ void add_share_tests(std::vector<TestCase>& tests);
 void add_bypass_tests(std::vector<TestCase>& tests);
 void add_decline_tests(std::vector<TestCase>& tests);
 void add_port_tests(std::vector<TestCase>& tests);
+void add_p0_bypass_tests(std::vector<TestCase>& tests);
 
 // SHARED STEPS
 Group alu_group(const Config& cfg, unsigned seed, unsigned size = 0);
