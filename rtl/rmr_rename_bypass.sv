@@ -60,6 +60,7 @@ module rmr_rename_bypass
     output logic       [W-1:0] predicted_o,  // the load with a confident prediction
     output logic       [W-1:0] bypass_o,     // the load taking a value register
     output logic               take_o,       // the same, for any slot
+    output logic               free_o,       // a taken bypass of p0, which needs no port
 
     // R2
     input stage_byp_t r2_byp_i,
@@ -72,6 +73,7 @@ module rmr_rename_bypass
     input logic [W-1:0][PregBits-1:0] last_preg_i,
     input logic [W-1:0][PregBits-1:0] store_data_i,
     input logic [W-1:0][PregBits-1:0] dest_preg_i,
+    input logic [W-1:0] value_zero_early_i,  // the value registers of R2 that are p0
     output logic r2_in_flight_o,
     output logic [PregBits-1:0] value_outside_o,  // value register not allocated in the group
     output logic [W-1:0] byp_here_o,  // the kept bypass, one-hot
@@ -244,7 +246,7 @@ module rmr_rename_bypass
         last_ok = r2_group_i.slot[k].valid
                 & (r2_group_i.slot[k].mem inside {RmrLogMemLoad, RmrLogMemStore})
                 & (r2_group_i.slot[k].value_fp == load_fp);
-        last_zero = zero_now[k];
+        last_zero = value_zero_early_i[k];
         entry_ok = kind_ok[k];
         log_zero = kind_zero[k];
         log_value = prod_entry_i[k].new_preg;
@@ -260,23 +262,22 @@ module rmr_rename_bypass
   end
 
   // R1 RESULT
-  // A p0 value from the last group is known only from R2's own result, so it
-  // is registered for R2. A bypass of p0 needs no port.
+  // A bypass of p0 needs no port, and neither do the moves that read it.
   logic found;
   logic zero;
   logic take;
 
   always_comb begin
     found               = same_group ? same_ok : last_group ? last_ok : log_ok;
-    zero                = same_group ? same_zero : ~last_group & log_zero;
+    zero                = same_group ? same_zero : last_group ? last_zero : log_zero;
     // The port test comes last from the roots of the moves below the load
     take                = (predicted & found & zero) | (predicted & found & fits_i);
 
     byp_o               = '0;
     byp_o.elim          = take;
-    byp_o.share         = take & ~zero & ~(last_group & last_zero);
+    byp_o.share         = take & ~zero;
     byp_o.slot          = load_slot_q;
-    byp_o.zero          = zero | (last_group & last_zero);
+    byp_o.zero          = zero;
     byp_o.outside       = ~same_group;
     byp_o.last_value    = last_group;
     byp_o.distance      = distance;
@@ -310,6 +311,7 @@ module rmr_rename_bypass
   end
 
   assign take_o = take;
+  assign free_o = predicted & found & zero;
 
   // R2 FLIGHT TEST
   // The test is made a cycle ahead on the next state of the commit position
@@ -396,6 +398,14 @@ module rmr_rename_bypass
       r2_len
   ))
   else $error("flight test made a cycle ahead differs from this cycle's");
+
+  // The early p0 test of R2's value registers equals the test on the registers themselves
+  for (genvar k = 0; k < W; k++) begin : gen_zero_checks
+    a_value_zero_early :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r2_complete_i && r2_group_i.slot[k].valid |-> value_zero_early_i[k] == zero_now[k])
+    else $error("early p0 test of the value register of slot %0d differs from the register", k);
+  end
 
   a_no_bypass_after_mismatch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mismatch_i |=> no_bypass_q)

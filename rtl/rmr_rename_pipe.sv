@@ -270,7 +270,9 @@ module rmr_rename_pipe
   stage_byp_t r2_byp_next;  // the bypass R2 holds in the next cycle
   logic [W-1:0] r1_bypass;
   logic r1_take;  // the bypass is made, in whichever slot
+  logic r1_free;  // the bypass needs no port in R1
   logic [W-1:0] r2_zero;  // p0 results of R2 that its move state does not show
+  logic [W-1:0] value_zero_early;  // value registers of R2 that are p0, from registered state
   logic [W-1:0] value_link;
   logic [W-1:0] value_last;
   logic [W-1:0][SlotBits-1:0] value_slot;
@@ -321,6 +323,7 @@ module rmr_rename_pipe
       .predicted_i     (r1_predicted),
       .bypass_i        (r1_bypass),
       .bypass_take_i   (r1_take),
+      .bypass_free_i   (r1_free),
       .group_o         (r1_result),
       .move_o          (r1_move),
       .share_o         (r1_share)
@@ -370,6 +373,7 @@ module rmr_rename_pipe
         .predicted_o       (r1_predicted),
         .bypass_o          (r1_bypass),
         .take_o            (r1_take),
+        .free_o            (r1_free),
         .r2_byp_i          (r2_byp_q),
         .r2_byp_next_i     (r2_byp_next),
         .rows_used_next_i  (rows_used_next_i),
@@ -380,6 +384,7 @@ module rmr_rename_pipe
         .last_preg_i       (last_preg_q),
         .store_data_i      (store_data),
         .dest_preg_i       (dest_preg),
+        .value_zero_early_i(value_zero_early),
         .r2_in_flight_o    (r2_in_flight),
         .value_outside_o   (value_outside),
         .byp_here_o        (byp_here),
@@ -394,6 +399,7 @@ module rmr_rename_pipe
     assign r1_byp           = '0;
     assign r1_bypass        = '0;
     assign r1_take          = 1'b0;
+    assign r1_free          = 1'b0;
     assign r1_predicted     = '0;
     assign r2_in_flight     = 1'b1;
     assign value_outside    = '0;
@@ -403,7 +409,7 @@ module rmr_rename_pipe
     logic unused_bypass;
     assign unused_bypass = ^{pred_valid_i, pred_confident_i, pred_info_i, prod_entry_i, value_link,
                              value_last, value_slot, value_map_preg, value_zero, bypass_fits, commit_row_i, commit_slot_i, row_len_i, mismatch_i,
-                             store_data, value_final, rows_used_next_i,
+                             store_data, value_final, rows_used_next_i, value_zero_early,
                              commit_slot_next_i, row_len_next_i, r2_byp_next};
   end
 
@@ -601,6 +607,38 @@ module rmr_rename_pipe
 
   // P0 results that R1 cannot see in the move state
   assign r2_zero = {W{byp_zero & ~flight_fail}} & (byp_here | through);
+
+  // P0 VALUES OF R2
+  // The value register of a slot is a store's data or any other slot's
+  // destination. No share names p0, so a decline never turns a register into
+  // p0 or p0 into a register, and whether the value is p0 follows from
+  // registered state. R1 reads it for a bypass from this group without
+  // waiting for the assignment.
+  logic [W-1:0] dest_zero;
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      dest_zero[i] = ~r2_q.slot[i].rd_valid | r2_q.slot[i].zero_idiom | r2_zero[i]
+                   | (r2_move_q.slot[i].elim & ~r2_move_q.slot[i].share);
+    end
+    for (int i = 0; i < W; i++) begin
+      operand_sel_t data;
+      logic         data_zero;
+      data      = r2_q.slot[i].operand[1];
+      data_zero = data.map_preg == '0;
+      for (int k = 0; k < W; k++) begin
+        if (data.link && data.slot == SlotBits'(k)) begin
+          data_zero = dest_zero[k];
+        end
+        if (data.last && data.slot == SlotBits'(k)) begin
+          data_zero = last_preg_q[k] == '0;
+        end
+      end
+      value_zero_early[i] = ~r2_q.slot[i].value_fp
+                          & (r2_q.slot[i].mem inside {RmrLogMemStore, RmrLogMemStoreOther}
+                             ? data_zero : dest_zero[i]);
+    end
+  end
 
   // MAP WRITES AND POPS
   always_comb begin

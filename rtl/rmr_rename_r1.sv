@@ -38,6 +38,7 @@ module rmr_rename_r1
     input logic [W-1:0] predicted_i,  // the load with a confident prediction
     input logic [W-1:0] bypass_i,  // the load taking a value register
     input logic bypass_take_i,  // the same, for any slot
+    input logic bypass_free_i,  // the bypass needs no port here
 
     output stage_group_t group_o,
     output stage_move_t  move_o,
@@ -404,7 +405,9 @@ module rmr_rename_r1
   // Roots are numbered in slot order of their first share. Those numbered K
   // and up get no port, and their shares are renamed as ordinary µops. The
   // bypass is the first share of its root, because every move that reads
-  // the load is younger, and it is taken only when its root gets a port.
+  // the load is younger, and it is taken only when its root gets a port or
+  // its value is p0. A bypass of p0 and the moves that read it make no share,
+  // so their root is never cut.
   logic [W-1:0][        W-1:0] same_root;  // [i][m], for an older share m
   logic [W-1:0][        W-1:0] move_same;  // the same among the moves alone
   logic [W-1:0]                first;
@@ -413,6 +416,7 @@ module rmr_rename_r1
   logic [W-1:0][CountBits-1:0] move_number;
   logic [W-1:0][CountBits-1:0] root_number;
   logic [W-1:0][CountBits-1:0] root_rank;  // from 1, in slot order
+  logic [W-1:0]                on_load;  // the predicted load or a move that reads it
 
   assign sharer = (move_sharer & ~load_dropped) | (bypass_i & {W{Cfg.MemByp}});
 
@@ -461,14 +465,19 @@ module rmr_rename_r1
     end
   end
 
-  // A move that reads the bypassed load joins the load's root.
+  // A move that reads the bypassed load joins the load's root. A bypass of
+  // p0 is always taken, so the shares of its root are found from the
+  // prediction alone, off the path of the bypass decision.
   always_comb begin
     same_root = move_same;
     for (int i = 0; i < W; i++) begin
+      on_load[i] = predicted_i[i];
       for (int m = 0; m < i; m++) begin
         same_root[i][m] |= move_sharer[i] & bypass_i[m] & Cfg.MemByp
                          & (dec_i[m].rd_fp == dec_i[i].rd_fp)
                          & key_link[i] & (key_slot[i] == SlotBits'(m));
+        on_load[i] |= move_sharer[i] & predicted_i[m] & (dec_i[m].rd_fp == dec_i[i].rd_fp)
+                    & key_link[i] & (key_slot[i] == SlotBits'(m));
       end
       first[i] = sharer[i] & (same_root[i] == '0);
     end
@@ -489,7 +498,7 @@ module rmr_rename_r1
           root_number[i] = first_number[m];
         end
       end
-      over[i] = sharer[i] & (32'(root_number[i]) >= K);
+      over[i] = sharer[i] & (32'(root_number[i]) >= K) & ~(Cfg.MemByp & bypass_free_i & on_load[i]);
     end
   end
 
