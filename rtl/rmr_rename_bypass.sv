@@ -60,7 +60,6 @@ module rmr_rename_bypass
     output logic       [W-1:0] predicted_o,  // the load with a confident prediction
     output logic       [W-1:0] bypass_o,     // the load taking a value register
     output logic               take_o,       // the same, for any slot
-    output logic               free_o,       // a taken bypass of p0, which needs no port
 
     // R2
     input stage_byp_t r2_byp_i,
@@ -311,7 +310,6 @@ module rmr_rename_bypass
   end
 
   assign take_o = take;
-  assign free_o = predicted & found & zero;
 
   // R2 FLIGHT TEST
   // The test is made a cycle ahead on the next state of the commit position

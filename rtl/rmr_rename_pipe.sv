@@ -270,7 +270,6 @@ module rmr_rename_pipe
   stage_byp_t r2_byp_next;  // the bypass R2 holds in the next cycle
   logic [W-1:0] r1_bypass;
   logic r1_take;  // the bypass is made, in whichever slot
-  logic r1_free;  // the bypass needs no port in R1
   logic [W-1:0] r2_zero;  // p0 results of R2 that its move state does not show
   logic [W-1:0] value_zero_early;  // value registers of R2 that are p0, from registered state
   logic [W-1:0] value_link;
@@ -305,6 +304,8 @@ module rmr_rename_pipe
       .stage_move_t (stage_move_t),
       .stage_share_t(stage_share_t)
   ) u_r1 (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
       .group_i         (r1_q),
       .dec_i           (r1_dec_i),
       .map_read_fp_o   (map_read_fp_o),
@@ -323,7 +324,6 @@ module rmr_rename_pipe
       .predicted_i     (r1_predicted),
       .bypass_i        (r1_bypass),
       .bypass_take_i   (r1_take),
-      .bypass_free_i   (r1_free),
       .group_o         (r1_result),
       .move_o          (r1_move),
       .share_o         (r1_share)
@@ -373,7 +373,6 @@ module rmr_rename_pipe
         .predicted_o       (r1_predicted),
         .bypass_o          (r1_bypass),
         .take_o            (r1_take),
-        .free_o            (r1_free),
         .r2_byp_i          (r2_byp_q),
         .r2_byp_next_i     (r2_byp_next),
         .rows_used_next_i  (rows_used_next_i),
@@ -399,7 +398,6 @@ module rmr_rename_pipe
     assign r1_byp           = '0;
     assign r1_bypass        = '0;
     assign r1_take          = 1'b0;
-    assign r1_free          = 1'b0;
     assign r1_predicted     = '0;
     assign r2_in_flight     = 1'b1;
     assign value_outside    = '0;

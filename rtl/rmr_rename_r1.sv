@@ -16,6 +16,9 @@ module rmr_rename_r1
     localparam int unsigned CountBits     = rmr_count_bits(Cfg),
     localparam int unsigned K             = rmr_share_ports(Cfg)
 ) (
+    input logic clk_i,
+    input logic rst_ni,
+
     input decode_req_t         group_i,
     input dec_slot_t   [W-1:0] dec_i,
 
@@ -38,7 +41,6 @@ module rmr_rename_r1
     input logic [W-1:0] predicted_i,  // the load with a confident prediction
     input logic [W-1:0] bypass_i,  // the load taking a value register
     input logic bypass_take_i,  // the same, for any slot
-    input logic bypass_free_i,  // the bypass needs no port here
 
     output stage_group_t group_o,
     output stage_move_t  move_o,
@@ -172,7 +174,10 @@ module rmr_rename_r1
   logic [W-1:0]                             over;  // share of a root without a port
   logic [W-1:0]                             move_over;  // the same cut, counting the moves alone
   logic [W-1:0]                             value_zero;  // rs2 reads p0, for the bypass
-  logic [W-1:0]                             load_dropped;  // move on a predicted load not bypassed
+  logic [W-1:0]                             load_reader;  // move whose root is the predicted load
+  logic [W-1:0]                             load_dropped;  // the same, with the load not bypassed
+  logic [W-1:0]                             cut_taken;  // cut at the ports if the bypass is taken
+  logic [W-1:0]                             cut_dropped;  // and if it is not
 
   // FINAL POINTERS AND MOVES
   logic [W-1:0][Operands-1:0]               final_link;
@@ -180,6 +185,8 @@ module rmr_rename_r1
   logic [W-1:0][Operands-1:0][SlotBits-1:0] final_slot;
   logic [W-1:0][Operands-1:0][PregBits-1:0] final_map_preg;
   logic [W-1:0]                             eliminated;
+  logic [W-1:0]                             elim_taken;  // eliminated if the bypass is taken
+  logic [W-1:0]                             elim_dropped;
   logic [W-1:0]                             elim_zero;  // eliminated onto p0, no register
 
   if (Cfg.MovElim) begin : gen_chain
@@ -319,19 +326,25 @@ module rmr_rename_r1
     end
 
     // A move that reads a predicted load which is not bypassed is renamed as an ordinary µop,
-    // as when the load's producer leaves flight in R2.
+    // as when the load's producer leaves flight in R2. The bypass decision comes last, so the
+    // outcome of every move is formed for both decisions and selected at the end.
     always_comb begin
       for (int i = 0; i < W; i++) begin
-        load_dropped[i] = 1'b0;
+        load_reader[i] = 1'b0;
         for (int m = 0; m < W; m++) begin
-          load_dropped[i] |= move_sharer[i] & key_link[i] & (key_slot[i] == SlotBits'(m))
-                           & predicted_i[m] & ~bypass_i[m];
+          load_reader[i] |= move_sharer[i] & key_link[i] & (key_slot[i] == SlotBits'(m))
+                          & predicted_i[m];
         end
       end
     end
 
-    assign eliminated = candidate & ~over & ~load_dropped;
-    assign elim_zero  = eliminated & move_zero;
+    assign load_dropped = load_reader & {W{~bypass_take_i}};
+    assign elim_taken   = candidate & ~cut_taken;
+    assign elim_dropped = candidate & ~cut_dropped & ~load_reader;
+    assign eliminated   = bypass_take_i ? elim_taken : elim_dropped;
+
+    // A move whose root is p0 makes no share, so it is never cut
+    assign elim_zero    = candidate & move_zero;
 
     always_comb begin
       for (int i = 0; i < W; i++) begin
@@ -388,7 +401,10 @@ module rmr_rename_r1
     end
 
     assign eliminated   = '0;
+    assign elim_taken   = '0;
+    assign elim_dropped = '0;
     assign elim_zero    = '0;
+    assign load_reader  = '0;
     assign load_dropped = '0;
 
     always_comb begin
@@ -398,7 +414,7 @@ module rmr_rename_r1
     end
 
     logic unused_inputs;
-    assign unused_inputs = ^{r2_move_i, predicted_i, over, move_over};
+    assign unused_inputs = ^{r2_move_i, predicted_i, over, move_over, cut_taken, cut_dropped};
   end
 
   // ROOT NUMBERS AND PORTS
@@ -408,11 +424,9 @@ module rmr_rename_r1
   // the load is younger, and it is taken only when its root gets a port or
   // its value is p0. A bypass of p0 and the moves that read it make no share,
   // so their root is never cut.
-  logic [W-1:0][        W-1:0] same_root;  // [i][m], for an older share m
-  logic [W-1:0][        W-1:0] move_same;  // the same among the moves alone
+  logic [W-1:0][        W-1:0] move_same;  // [i][m], an older move m of the same root
   logic [W-1:0]                first;
   logic [W-1:0]                move_first;
-  logic [W-1:0][CountBits-1:0] first_number;  // firsts below the slot
   logic [W-1:0][CountBits-1:0] move_number;
   logic [W-1:0][CountBits-1:0] root_number;
   logic [W-1:0][CountBits-1:0] root_rank;  // from 1, in slot order
@@ -465,40 +479,87 @@ module rmr_rename_r1
     end
   end
 
-  // A move that reads the bypassed load joins the load's root. A bypass of
-  // p0 is always taken, so the shares of its root are found from the
-  // prediction alone, off the path of the bypass decision.
+  // A move that reads the bypassed load joins the load's root. The bypass
+  // decision comes last, so every number, rank and cut is formed from the
+  // moves alone for both outcomes, and the decision selects one at the end.
+  // A taken bypass adds its load as a root of its own, in place of the root
+  // that the moves reading the load form among the moves alone. Without it
+  // those moves make no share. A taken bypass always fits or is p0, so the
+  // shares of the load's root are never cut.
+  logic [W-1:0][W-1:0]         root_first;  // [i][m]: m is the first move of i's root
+  logic [W-1:0]                reader;  // a move that reads the predicted load
+  logic [W-1:0]                reader_first;
+  logic [W-1:0]                load_below;  // the predicted load is below the root's first move
+  logic [W-1:0]                reader_below;  // so is the first move that reads the load
+  logic [W-1:0][CountBits-1:0] number_moves;  // the root's number among the moves alone
+  logic [W-1:0][CountBits-1:0] number_taken;
+  logic [W-1:0][CountBits-1:0] number_dropped;
+  logic [CountBits-1:0]        load_number;
+  logic [W-1:0][CountBits-1:0] reader_rank;  // readers of the load below the slot, from 1
+  logic [W-1:0]                over_taken;
+  logic [W-1:0]                over_dropped;
+
   always_comb begin
-    same_root = move_same;
     for (int i = 0; i < W; i++) begin
-      on_load[i] = predicted_i[i];
+      reader[i] = 1'b0;
       for (int m = 0; m < i; m++) begin
-        same_root[i][m] |= move_sharer[i] & bypass_i[m] & Cfg.MemByp
-                         & (dec_i[m].rd_fp == dec_i[i].rd_fp)
-                         & key_link[i] & (key_slot[i] == SlotBits'(m));
-        on_load[i] |= move_sharer[i] & predicted_i[m] & (dec_i[m].rd_fp == dec_i[i].rd_fp)
-                    & key_link[i] & (key_slot[i] == SlotBits'(m));
+        reader[i] |= move_sharer[i] & predicted_i[m] & (dec_i[m].rd_fp == dec_i[i].rd_fp)
+                   & key_link[i] & (key_slot[i] == SlotBits'(m));
       end
-      first[i] = sharer[i] & (same_root[i] == '0);
+      on_load[i]      = predicted_i[i] | reader[i];
+      reader_first[i] = reader[i] & move_first[i];
+    end
+
+    load_number = '0;
+    for (int m = 0; m < W; m++) begin
+      load_number |= move_number[m] & {CountBits{predicted_i[m]}};
     end
 
     for (int i = 0; i < W; i++) begin
-      first_number[i] = '0;
-      root_rank[i]    = CountBits'(1);
+      root_first[i] = move_first[i] ? W'(1 << i) : '0;
       for (int m = 0; m < i; m++) begin
-        first_number[i] += CountBits'(first[m]);
-        root_rank[i] += CountBits'(same_root[i][m]);
+        root_first[i][m] = move_same[i][m] & move_first[m];
       end
-    end
-
-    for (int i = 0; i < W; i++) begin
-      root_number[i] = first[i] ? first_number[i] : '0;
-      for (int m = 0; m < i; m++) begin
-        if (same_root[i][m] & first[m]) begin
-          root_number[i] = first_number[m];
+      number_moves[i] = '0;
+      load_below[i]   = 1'b0;
+      reader_below[i] = 1'b0;
+      for (int m = 0; m < W; m++) begin
+        if (root_first[i][m]) begin
+          number_moves[i] = move_number[m];
+          for (int b = 0; b < m; b++) begin
+            load_below[i] |= predicted_i[b];
+            reader_below[i] |= reader_first[b];
+          end
         end
       end
-      over[i] = sharer[i] & (32'(root_number[i]) >= K) & ~(Cfg.MemByp & bypass_free_i & on_load[i]);
+      number_taken[i]   = number_moves[i] + CountBits'(load_below[i] && !reader_below[i]);
+      number_dropped[i] = number_moves[i] - CountBits'(reader_below[i]);
+      over_taken[i]     = 32'(number_taken[i]) >= K;
+      over_dropped[i]   = 32'(number_dropped[i]) >= K;
+
+      reader_rank[i] = CountBits'(1);
+      for (int m = 0; m < i; m++) begin
+        reader_rank[i] += CountBits'(reader[m]);
+      end
+    end
+
+    for (int i = 0; i < W; i++) begin
+      if (on_load[i]) begin
+        first[i]       = sharer[i] & predicted_i[i];
+        root_number[i] = load_number;
+        root_rank[i]   = predicted_i[i] ? CountBits'(1) : reader_rank[i] + CountBits'(1);
+        over[i]        = 1'b0;
+      end else begin
+        first[i]       = sharer[i] & move_first[i];
+        root_number[i] = bypass_take_i ? number_taken[i] : number_dropped[i];
+        root_rank[i]   = CountBits'(1);
+        for (int m = 0; m < i; m++) begin
+          root_rank[i] += CountBits'(move_same[i][m]);
+        end
+        over[i] = sharer[i] & (bypass_take_i ? over_taken[i] : over_dropped[i]);
+      end
+      cut_taken[i]   = move_sharer[i] & ~on_load[i] & over_taken[i];
+      cut_dropped[i] = move_sharer[i] & ~load_reader[i] & over_dropped[i];
     end
   end
 
@@ -543,24 +604,29 @@ module rmr_rename_r1
 
   logic [W-1:0]                alloc_int;
   logic [W-1:0]                alloc_fp;
-  logic [W-1:0]                alloc_int_all;  // with the load of a bypass allocating
-  logic [W-1:0]                alloc_fp_all;
-  logic [  W:0][CountBits-1:0] int_before;  // integer allocations of slots below
-  logic [  W:0][CountBits-1:0] fp_before;
-  logic [  W:0][CountBits-1:0] int_before_load;  // the same without the predicted load
-  logic [  W:0][CountBits-1:0] fp_before_load;
-  logic [  W:0]                int_bypass_below;  // the bypassed load is below and integer
-  logic [  W:0]                fp_bypass_below;
+  logic [W-1:0]                alloc_int_taken;  // with the bypass taken
+  logic [W-1:0]                alloc_fp_taken;
+  logic [W-1:0]                alloc_int_dropped;  // and without it
+  logic [W-1:0]                alloc_fp_dropped;
+  logic [  W:0][CountBits-1:0] int_taken_below;  // integer allocations of slots below
+  logic [  W:0][CountBits-1:0] fp_taken_below;
+  logic [  W:0][CountBits-1:0] int_dropped_below;
+  logic [  W:0][CountBits-1:0] fp_dropped_below;
   logic [W-1:0]                snap_branch;
   logic [W-1:0]                fp_dest;
   logic [W-1:0]                snap_first;
 
   always_comb begin
+    // The counts are made for both decisions on the bypass, which selects
+    // between them behind it.
     for (int i = 0; i < W; i++) begin
-      alloc_int_all[i] = writes[i] & ~dec_i[i].rd_fp & ~dec_i[i].zero_idiom & ~eliminated[i];
-      alloc_fp_all[i] = writes[i] & dec_i[i].rd_fp & ~eliminated[i];
-      alloc_int[i] = alloc_int_all[i] & ~bypass_i[i];
-      alloc_fp[i] = alloc_fp_all[i] & ~bypass_i[i];
+      alloc_int_taken[i] = writes[i] & ~dec_i[i].rd_fp & ~dec_i[i].zero_idiom & ~elim_taken[i]
+                         & ~predicted_i[i];
+      alloc_fp_taken[i] = writes[i] & dec_i[i].rd_fp & ~elim_taken[i] & ~predicted_i[i];
+      alloc_int_dropped[i] = writes[i] & ~dec_i[i].rd_fp & ~dec_i[i].zero_idiom & ~elim_dropped[i];
+      alloc_fp_dropped[i] = writes[i] & dec_i[i].rd_fp & ~elim_dropped[i];
+      alloc_int[i] = bypass_take_i ? alloc_int_taken[i] : alloc_int_dropped[i];
+      alloc_fp[i] = bypass_take_i ? alloc_fp_taken[i] : alloc_fp_dropped[i];
       snap_branch[i] = dec_i[i].valid & dec_i[i].branch & group_i.slot[i].low_conf;
       fp_dest[i] = dec_i[i].rd_fp;
     end
@@ -570,12 +636,10 @@ module rmr_rename_r1
       for (int k = 0; k < W; k++) begin
         below[k] = k < i;
       end
-      int_before[i] = count_ones(alloc_int_all & below);
-      fp_before[i] = count_ones(alloc_fp_all & below);
-      int_before_load[i] = count_ones(alloc_int_all & below & ~predicted_i);
-      fp_before_load[i] = count_ones(alloc_fp_all & below & ~predicted_i);
-      int_bypass_below[i] = bypass_take_i & ((predicted_i & alloc_int_all & below) != '0);
-      fp_bypass_below[i] = bypass_take_i & ((predicted_i & alloc_fp_all & below) != '0);
+      int_taken_below[i] = count_ones(alloc_int_taken & below);
+      fp_taken_below[i] = count_ones(alloc_fp_taken & below);
+      int_dropped_below[i] = count_ones(alloc_int_dropped & below);
+      fp_dropped_below[i] = count_ones(alloc_fp_dropped & below);
     end
 
     for (int i = 0; i < W; i++) begin
@@ -629,11 +693,10 @@ module rmr_rename_r1
       group_o.slot[i].last_writer = dec_i[i].last_writer;
       group_o.slot[i].alloc_int = alloc_int[i];
       group_o.slot[i].alloc_fp = alloc_fp[i];
-      // The bypass comes last, so the counts are made with and without the
-      // predicted load, and the bypass selects between them behind it. A
-      // share ranks like an allocation, for the case it is declined.
-      group_o.slot[i].rank = SlotBits'(dec_i[i].rd_fp ? fp_bypass_below[i] ? fp_before_load[i] : fp_before[i]
-                                                     : int_bypass_below[i] ? int_before_load[i] : int_before[i]);
+      // A share ranks like an allocation, for the case it is declined
+      group_o.slot[i].rank = SlotBits'(dec_i[i].rd_fp
+          ? (bypass_take_i ? fp_taken_below[i] : fp_dropped_below[i])
+          : (bypass_take_i ? int_taken_below[i] : int_dropped_below[i]));
       group_o.slot[i].src_valid = dec_i[i].src_valid;
       group_o.slot[i].src_fp = dec_i[i].src_fp;
       group_o.slot[i].zero_idiom = writes[i] & dec_i[i].zero_idiom;
@@ -658,13 +721,70 @@ module rmr_rename_r1
         group_o.snap_slot = SlotBits'(i);
       end
     end
-    group_o.int_pops  = int_bypass_below[W] ? int_before_load[W] : int_before[W];
-    group_o.fp_pops   = fp_bypass_below[W] ? fp_before_load[W] : fp_before[W];
+    group_o.int_pops  = bypass_take_i ? int_taken_below[W] : int_dropped_below[W];
+    group_o.fp_pops   = bypass_take_i ? fp_taken_below[W] : fp_dropped_below[W];
 
     // Registers the group may take: its allocations, every share that is
     // not eliminated onto p0, and the bypassed load with the moves through it
     group_o.int_takes = count_ones(writes & ~zero_idioms & ~fp_dest & ~elim_zero);
     group_o.fp_takes  = count_ones(writes & fp_dest);
+  end
+
+  // ASSERTIONS
+  // The roots numbered in order over every share, the load's included, as
+  // a reference for the numbers selected by the bypass decision above.
+  logic [W-1:0][        W-1:0] check_same;  // [i][m]: an older share m of the same root
+  logic [W-1:0]                check_first;
+  logic [W-1:0][CountBits-1:0] check_below;  // firsts below the slot
+  logic [W-1:0][CountBits-1:0] check_number;
+  logic [W-1:0][CountBits-1:0] check_rank;
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      check_same[i] = move_same[i];
+      for (int m = 0; m < i; m++) begin
+        check_same[i][m] |= move_sharer[i] & bypass_i[m] & Cfg.MemByp
+                          & (dec_i[m].rd_fp == dec_i[i].rd_fp)
+                          & key_link[i] & (key_slot[i] == SlotBits'(m));
+      end
+      check_first[i] = sharer[i] & (check_same[i] == '0);
+    end
+    for (int i = 0; i < W; i++) begin
+      check_below[i] = '0;
+      check_rank[i]  = CountBits'(1);
+      for (int m = 0; m < i; m++) begin
+        check_below[i] += CountBits'(check_first[m]);
+        check_rank[i] += CountBits'(check_same[i][m]);
+      end
+    end
+    for (int i = 0; i < W; i++) begin
+      check_number[i] = check_first[i] ? check_below[i] : '0;
+      for (int m = 0; m < i; m++) begin
+        if (check_same[i][m] & check_first[m]) begin
+          check_number[i] = check_below[m];
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < W; i++) begin : gen_root_checks
+    a_root_number :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sharer[i] |-> first[i] == check_first[i] && root_number[i] == check_number[i]
+                    && root_rank[i] == check_rank[i])
+    else $error("root number, rank or first share of slot %0d differs from the ordered count", i);
+
+    // A taken bypass fits or is p0, so only the other roots are cut
+    a_root_cut :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sharer[i] |-> over[i] == (!on_load[i] && 32'(check_number[i]) >= K))
+    else $error("cut of slot %0d differs from its root's number", i);
+
+    a_move_outcome :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eliminated[i] == (Cfg.MovElim && dec_i[i].move && !over[i] && !load_dropped[i])
+      && (!elim_zero[i] || eliminated[i]))
+    else $error("outcome of move %0d differs from its cut", i);
   end
 
 endmodule
