@@ -10,7 +10,7 @@ proc fail {text} {
 if {[llength $argv] % 2 != 0} {
   fail "arguments must be key value pairs"
 }
-set arg [dict create {*}$argv]
+set arg [dict create seed 0 {*}$argv]
 foreach key {top params files sdc groups libs dont_use clock_gate reset threads out} {
   if {![dict exists $arg $key]} {
     fail "missing argument $key"
@@ -60,8 +60,9 @@ set_reset_inputs [dict get $arg reset]
 read_sdc [dict get $arg sdc]
 
 # The stages lead from the RTL to the netlist and guide the equivalence check.
-# They leave the netlist as it would be without them.
-synthesize -stages $out/stages
+# They leave the netlist as it would be without them. A seed other than 0 draws
+# another order of the gates, to see how much a figure owes to the draw.
+synthesize -stages $out/stages -seed [dict get $arg seed]
 
 # NETLIST AND TOOL REPORTS
 write_netlist $out/netlist.v

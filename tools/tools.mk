@@ -15,7 +15,9 @@ SYN_ELAB = $(SYN) lint --rules chip --no-latches --blackbox $(SYN_GATE_WRAPPER) 
 # Libraries, cells barred from use, the clock gate cell, constraints, path groups and reset come
 # from the Makefile.
 SYN_SCRIPT := tools/synth.tcl
-SYN_RUN = $(SYN) $(SYN_SCRIPT) top $(1) params Build=$(2) files $(3) out $(4) \
+# SYN_SEED other than 0 draws another order of the gates in synthesis; make synth uses 0.
+SYN_SEED ?= 0
+SYN_RUN = $(SYN) $(SYN_SCRIPT) top $(1) params Build=$(2) files $(3) out $(4) seed $(SYN_SEED) \
   libs "$(SYN_LIBS)" dont_use "$(SYN_DONT_USE)" clock_gate "$(SYN_CLOCK_GATE)" \
   sdc $(SYN_SDC) groups $(SYN_GROUPS) reset $(SYN_RESET) threads $(NPROC)
 
