@@ -307,6 +307,13 @@ ordinary µop (cause ``decline_ports``). For each port R1 registers the root
 pointer, the count, the capture count and the bypass flag, and for each
 slot its port and its rank in the root.
 
+A bypass is made only when its root gets a port or its value register is
+p0, and a bypass of p0 and the moves that read it make no share, so the
+shares of the load's root are never cut. The bypass decision is the last
+result of R1, so the root numbers, the cuts, the eliminated moves and the
+allocation counts and ranks are formed from the moves alone for a taken
+and for a dropped bypass, and the decision selects one of each at the end.
+
 R2 forms each port's register with one select, like an operand, from the
 slot of the port's first share. Roots with different pointers can still
 name one register: two architectural registers mapped to one shared
@@ -531,7 +538,12 @@ mismatch. No store is lost to that rule, and it never moves the barrier.
 The pipeline then finds the producer. A distance row of 0 names a slot of
 the same group, which must be an older sd or fsd of the load's class. A
 row of the group completing R2 in that cycle is read from the last-group
-register next cycle. Any other row is read from the rename log in R1, whole,
+register next cycle. Whether that value register is p0 is known in R1 from
+R2's registered state alone. A store's data or a destination is p0 only
+through a zero idiom, a move eliminated onto p0, a bypass of p0 or a p0
+read from the map or the last group, and no share names p0, so no decline
+changes it. An assertion compares this test with the registers of every
+group that completes. Any other row is read from the rename log in R1, whole,
 and registered. R1 drops the bypass when the slot has the wrong kind or
 class, or is no longer in flight as seen in R1. R2 makes the flight test
 again in each cycle it offers the share. The test is made a cycle ahead,

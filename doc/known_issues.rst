@@ -191,12 +191,6 @@ Weaknesses
   The interface specification (Rules of the buffer) lets the trim and the
   commit act together there, so the event is fixed, but the model does not
   check it. Found by reasoning, not by a failing run. Not fixed.
-- A predicted load whose producer is in the group completing R2 with p0 as
-  its value register, and whose root is numbered above K, is renamed by the
-  block as an ordinary µop and counted in ``decline_ports``. The interface
-  specification (Declines) maps such a load to p0 without a share. Found by
-  reading the rename pipeline's bypass logic against the specification, not
-  by a run, and no test makes this case. Not fixed.
 - A zombie that is never released is not caught by the drain checks,
   because a drain waits for the last zombie as the specification states.
   The free-list checks of the harness at the end of each run would see it.
