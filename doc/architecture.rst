@@ -354,8 +354,9 @@ in the same cycle, the later allocations of its class move up by one, and
 an operand whose chain passed a declined move reads the youngest such
 move's register. The pops are the early count plus the declines, which the
 free lists take through a late one-hot select. The register stall reserves
-one register for each offered share and bypassed load, so the window always
-covers the declines.
+one register for each share, each bypassed load and each move that reads
+it, unless it is eliminated onto integer p0, so the window always covers
+the declines.
 
 The map table keeps no hints, and R1 reads no free-entry count.
 
@@ -538,15 +539,16 @@ mismatch. No store is lost to that rule, and it never moves the barrier.
 The pipeline then finds the producer. A distance row of 0 names a slot of
 the same group, which must be an older sd or fsd of the load's class. A
 row of the group completing R2 in that cycle is read from the last-group
-register next cycle. Whether that value register is p0 is known in R1 from
-R2's registered state alone. A store's data or a destination is p0 only
-through a zero idiom, a move eliminated onto p0, a bypass of p0 or a p0
-read from the map or the last group, and no share names p0, so no decline
-changes it. An assertion compares this test with the registers of every
-group that completes. Any other row is read from the rename log in R1, whole,
+register next cycle. Whether that value register is integer p0 is known
+in R1 from R2's registered state alone. A store's data or a destination is
+p0 only through a zero idiom, a move eliminated onto p0, a bypass of p0 or
+a p0 read from the map (x0 included) or from the last group, and no share
+names p0, so no decline changes it. An assertion compares this test with
+the registers of every group that completes. Any other row is read from the rename log in R1, whole,
 and registered. R1 drops the bypass when the slot has the wrong kind or
 class, or is no longer in flight as seen in R1. R2 makes the flight test
-again in each cycle it offers the share. The test is made a cycle ahead,
+again in each cycle it holds the group, for every bypass from an earlier
+group, a bypass of p0 included. The test is made a cycle ahead,
 on the next commit position, rows in flight and row lengths of the rename
 log, and registered, so the offers leave flops. An assertion compares it
 with the test on the state of the cycle.

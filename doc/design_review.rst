@@ -35,7 +35,15 @@ architecture note (RL-2 to RL-7). The review found no fault in the retire
 rule and worked 17 cases through it, among them six retires of one entry
 at the counter limit with a trim, retires beside a restore, a walk and an
 exception with the buffer full, and a register freed and shared again
-while an older sharer commits. The table keeps
+while an older sharer commits. A load bypassed from a p0 value past the
+share ports (PZ-1) was fixed by testing in R1 whether the group ahead holds
+p0 and by selecting R1's numbers and counts by the bypass decision, and
+that change was reviewed the same way from the requirements, the interface
+specification and the architecture note (PZ-2 to PZ-5). The review found
+no fault in the block's rules and worked eleven cases through them, among
+them a p0 bypass from a load itself bypassed to p0, a p0 bypass whose
+producer leaves flight while its group waits in R2, and six roots around
+a bypassed load. The table keeps
 each finding with
 its fix and the test or run that covers it. A finding whose part is not
 built in this release names the test that the test plan holds for it.
@@ -693,3 +701,55 @@ built in this release names the test that the test plan holds for it.
      - The Sharing buffer section describes the six retire lanes and the
        area budget gives their figure from ``make synth``.
      - none needed
+   * - PZ-1
+     - Four moves, then ``ld x6,0(x20) ; addi x7,x6,0`` with the load
+       predicted from ``sd x0,0(x20)`` in the group just ahead. The load's
+       root is fifth, and the p0 value of that group was known only from
+       R2's final registers, so the load and its move took two new
+       registers and counted ``decline_ports`` 1 and ``byp_declined`` 1.
+       With the store in an older row, the load went to p0 but the move
+       that reads it was declined for the ports.
+     - wrong count, registers spent
+     - R1 tests from R2's registered state whether each value register of
+       the group ahead is p0, and a bypass of p0 and the moves that read it
+       are never cut at the ports.
+     - directed tests ``bypass_p0_last_group_past_ports``,
+       ``bypass_p0_zero_idiom_last_group``,
+       ``bypass_p0_log_producer_past_ports``,
+       ``bypass_p0_same_group_past_ports`` and
+       ``bypass_register_last_group_past_ports``; an assertion compares the
+       early p0 test with the registers of every completing group
+   * - PZ-2
+     - ``sd x0,0(x10)`` in the group ahead. x0 is not in the map, and the
+       architecture's list of the ways a value register is p0 did not name
+       it, nor say integer p0, so ``fsd`` of FP register 0 read as p0.
+     - documentation
+     - The list names an x0 source and integer p0.
+     - ``bypass_p0_last_group_past_ports`` (``sd x0``)
+   * - PZ-3
+     - ``ld x5 ; mv x6,x5`` bypassed from p0 with four adds, and five
+       registers free. The architecture reserved registers for offered
+       shares and bypassed loads only and had R2 test flight only for an
+       offered share, where the interface specification reserves one for
+       the load and one for its move and tests the flight of a p0 bypass.
+     - documentation
+     - The architecture states the interface's rule for both.
+     - ``review_p0_bypass_leaves_flight``; the harness's register stall
+       check
+   * - PZ-4
+     - A p0 bypass past K: the interface declined "only the bypass" for a
+       root above K while mapping a p0 load to p0 whatever its number.
+     - specification fault
+     - The decline for the ports names a value register other than p0,
+       and a p0 bypass and its moves are never declined for the ports. The
+       numbering of such a load stays free.
+     - the five directed tests of PZ-1
+   * - PZ-5
+     - The reference model follows ``byp_load`` without the predicted
+       producer, so a load declined for the ports passes it where a p0
+       bypass is due. The formal build reaches the case behind one move and
+       runs none of the tests.
+     - test gap
+     - None. The directed tests check the outcome on the default build,
+       and the gap is in the known issues.
+     - none

@@ -791,9 +791,11 @@ share and have no root.
 The roots of a group are numbered 1, 2, … in slot order of their first
 share, and the group has K = min(``SharePorts``, W) ports (4 in the default
 build). Every share of a root numbered above K is declined before the
-buffer's rules apply. When the root of a bypassed load is numbered above
-K, only the bypass is declined for the ports. A move that reads the load
-then makes no share and is not counted (see Memory bypass).
+buffer's rules apply. When the root of a bypassed load whose value
+register is not p0 is numbered above K, only the bypass is declined for
+the ports. A move that reads the load then makes no share and is not
+counted (see Memory bypass). A bypass of p0 and the moves that read it are
+never declined for the ports, whatever their root's number.
 
 Roots numbered K or below can name one register. This happens when two
 architectural registers map to one shared register, or when a bypass's
