@@ -750,6 +750,9 @@ built in this release names the test that the test plan holds for it.
        bypass is due. The formal build reaches the case behind one move and
        runs none of the tests.
      - test gap
-     - None. The directed tests check the outcome on the default build,
-       and the gap is in the known issues.
-     - none
+     - None in the model. Directed tests check the outcome on the default
+       build and, behind one move, on the formal build. The model's gap is
+       in the known issues.
+     - ``bypass_p0_one_port_behind_move``,
+       ``bypass_p0_one_port_read_next_group`` and
+       ``bypass_register_one_port_behind_move``

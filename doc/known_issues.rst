@@ -192,10 +192,11 @@ Weaknesses
   commit act together there, so the event is fixed, but the model does not
   check it. Found by reasoning, not by a failing run. Not fixed.
 - A bypass of p0 past the share ports is checked only by the directed
-  tests ``bypass_p0_*`` on the default build. The reference model follows
-  ``byp_load`` without the predicted producer, so it passes a load declined
-  for the ports where a p0 bypass is due, and no test runs the case on the
-  formal build, which reaches it behind a single move (design review PZ-5).
+  tests ``bypass_p0_*``, on the default build and, behind a single move,
+  on the formal build. The reference model follows ``byp_load`` without
+  the predicted producer, so it passes a load declined for the ports where
+  a p0 bypass is due, and the random and harness runs rely on it (design
+  review PZ-5).
 - A zombie that is never released is not caught by the drain checks,
   because a drain waits for the last zombie as the specification states.
   The free-list checks of the harness at the end of each run would see it.

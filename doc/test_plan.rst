@@ -940,8 +940,9 @@ zombie.
        the move that reads it are mapped to p0 without a share, first with
        the load's root fourth and then, after a fourth move is added ahead
        of it, fifth. Each predicted group counts ``byp_made`` and no
-       decline. This test and the four below run on the default build only,
-       because the load's root is past the ports only behind moves
+       decline. This test and the four below are scripted for six slots
+       and run on the default build, where four moves must come before the
+       load to put its root past the ports
    * - ``bypass_p0_zero_idiom_last_group``, ``bypass_p0_log_producer_past_ports``
      - the same with the load's root fifth, where the store's data is p0
        through a zero idiom of the group ahead, or the store is two rows
@@ -954,6 +955,21 @@ zombie.
      - the store of the group ahead holds a register of its own, so the
        fifth root's bypass is declined once for the ports and the load and
        its move take new registers
+   * - ``bypass_p0_one_port_behind_move``
+     - on the formal build, a loop of a group ending ``sd x0`` and a group of
+       a move then a load, offered back to back and committed a row at a
+       time. With one port the move's root is the first and the load's the
+       second, yet each predicted load takes p0 with ``byp_made`` and no
+       decline, and its move is eliminated
+   * - ``bypass_p0_one_port_read_next_group``
+     - the same on the formal build, with the move of the load's register in
+       the next pass's store group, which is eliminated onto p0 after a
+       bypassed load and onto the load's own register otherwise, with no
+       decline
+   * - ``bypass_register_one_port_behind_move``
+     - the formal build's control, where the store's data is the previous
+       load's register, so the second root's bypass is declined once for
+       the port and the load takes a new register
    * - ``review_ls8_one_port``
      - two moves of two registers: on the formal build, with one port, the
        second root is declined for the ports, and on the movelim build both

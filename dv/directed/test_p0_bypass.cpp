@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <sstream>
 
 #include "rmr_insn.h"
@@ -55,7 +56,9 @@ std::string slot_text(const DispatchSlot& s) {
 
 // Offers every group of every phase back to back, so one is accepted each
 // cycle, and commits each row whole commit_delay + 1 cycles after it
-// completes renaming. Returns the group numbers by phase and pass.
+// completes renaming. Returns the group numbers by phase and pass. With two
+// rows the formal build takes a group only when a row frees, so the rate
+// is checked on the six-wide builds alone.
 std::vector<std::vector<Pass>> flow(Bench& b, const std::vector<Phase>& phases, unsigned commit_delay) {
   prepare_predictor(b);
   b.auto_commit = true;
@@ -80,7 +83,8 @@ std::vector<std::vector<Pass>> flow(Bench& b, const std::vector<Phase>& phases, 
   if (b.failed()) return sent;
 
   // One group accepted every cycle
-  for (unsigned g = first + 1; g <= last && !b.failed(); g++) {
+  const bool every_cycle = b.cfg().rob_rows > 2;
+  for (unsigned g = first + 1; every_cycle && g <= last && !b.failed(); g++) {
     std::ostringstream text;
     text << group_name(g) << " accepted at decode in cycle " << b.decode_fire_cycle(g) << ", "
          << group_name(g - 1) << " in " << b.decode_fire_cycle(g - 1)
@@ -231,13 +235,12 @@ Group load_group(uint32_t pc, bool fourth_move) {
 }
 
 // Checks the load group of every pass of a phase, its moves reading the
-// registers that the counter group of the same pass gave x10 to x13.
-Tally check_phase(Bench& b, const std::vector<Pass>& passes, unsigned counter_index, unsigned load_index,
-                  const LoadGroup& shape, const std::string& what) {
+// registers that sources_of gives for the pass.
+Tally check_loads(Bench& b, const std::vector<Pass>& passes, unsigned load_index, const LoadGroup& shape,
+                  const std::string& what, const std::function<std::vector<unsigned>(size_t)>& sources_of) {
   Tally tally;
   for (size_t k = 0; k < passes.size() && !b.failed(); k++) {
-    const std::vector<unsigned> sources =
-        sources_from(b, passes[k].ids[counter_index], static_cast<unsigned>(shape.move_slots.size()));
+    const std::vector<unsigned> sources = sources_of(k);
     std::ostringstream where;
     where << what << ", pass " << k;
     expect_load_group(b, passes[k].ids[load_index], sources, shape, tally, where.str());
@@ -247,6 +250,16 @@ Tally check_phase(Bench& b, const std::vector<Pass>& passes, unsigned counter_in
        << " of them predicted; the first: " << tally.first_wrong;
   b.check(tally.wrong == 0, text.str());
   return tally;
+}
+
+// The moves of the load group read, in order, the registers that the first
+// slots of the counter group of the same pass allocated.
+Tally check_phase(Bench& b, const std::vector<Pass>& passes, unsigned counter_index, unsigned load_index,
+                  const LoadGroup& shape, const std::string& what) {
+  const auto sources_of = [&](size_t k) {
+    return sources_from(b, passes[k].ids[counter_index], static_cast<unsigned>(shape.move_slots.size()));
+  };
+  return check_loads(b, passes, load_index, shape, what, sources_of);
 }
 
 LoadGroup past_ports_shape(bool value_p0) {
@@ -370,6 +383,107 @@ void bypass_register_last_group_past_ports(Bench& b) {
   expect_predicted(b, tally, "store of a register");
 }
 
+// FORMAL BUILD
+// With one port a single move ahead of the load makes the load's root the
+// second, past K. Register fields reach x0 to x3 only, so the buffer is
+// addressed from x0.
+constexpr int32_t kLowBuffer = 0x400;
+constexpr unsigned kOnePortCommitDelay = 1;
+
+Slot low_access(uint32_t word) { return Slot{word, false, -1, kLowBuffer}; }
+
+bool one_port(Bench& b) {
+  if (!needs(b, true)) return false;
+  b.check(std::min(b.cfg().share_ports, b.cfg().width) == 1 && b.cfg().int_arch == 4,
+          "this test is scripted for one port and four architectural registers");
+  return !b.failed();
+}
+
+LoadGroup behind_move_shape(bool value_p0) {
+  LoadGroup shape;
+  shape.move_slots = {0};
+  shape.load_slot = 1;
+  shape.renamed = 2;
+  shape.moves = 1;
+  shape.value_p0 = value_p0;
+  return shape;
+}
+
+// Group A counts x1 and stores x0, group B moves x1 to x2 and loads x3.
+void bypass_p0_one_port_behind_move(Bench& b) {
+  if (!one_port(b)) return;
+  const Group store = at_pcs(0x1700, {op(addi(1, 1, 1)), low_access(sd(0, 0, kLowBuffer))});
+  const Group load = at_pcs(0x1708, {op(mv(2, 1)), low_access(ld(3, 0, kLowBuffer))});
+  const auto sent = flow(b, {{{store, load}, 300}}, kOnePortCommitDelay);
+  if (b.failed()) return;
+  expect_store_data(b, sent[0].back().ids[0], 1, true, "sd x0");
+  const Tally tally = check_phase(b, sent[0], 0, 1, behind_move_shape(true), "one port, load's root second");
+  expect_predicted(b, tally, "one port, load's root second");
+}
+
+// Group A moves x3 to x2 and stores x0, and group B moves x1, which holds a
+// register that the loop never writes, to x2 and loads x3. The move of the
+// next pass's group A must be eliminated onto the load's register, which
+// is p0 when the load was bypassed.
+void bypass_p0_one_port_read_next_group(Bench& b) {
+  if (!one_port(b)) return;
+  const unsigned setup = b.send({op(addi(1, 0, 5))});
+  const Group store = at_pcs(0x1800, {op(mv(2, 3)), low_access(sd(0, 0, kLowBuffer))});
+  const Group load = at_pcs(0x1808, {op(mv(2, 1)), low_access(ld(3, 0, kLowBuffer))});
+  const auto sent = flow(b, {{{store, load}, 300}}, kOnePortCommitDelay);
+  if (b.failed()) return;
+  const DispatchSlot* defined = slot_of(b, setup, 0);
+  const unsigned held = defined ? defined->rd.preg : ~0u;
+  expect_store_data(b, sent[0].back().ids[0], 1, true, "sd x0");
+  const Tally tally = check_loads(b, sent[0], 1, behind_move_shape(true), "one port, load read in the next group",
+                                  [&](size_t) { return std::vector<unsigned>{held}; });
+  expect_predicted(b, tally, "one port, load read in the next group");
+
+  // The next pass's move of x3
+  unsigned wrong = 0;
+  unsigned on_p0 = 0;
+  std::string first_wrong;
+  for (size_t k = 0; k + 1 < sent[0].size() && !b.failed(); k++) {
+    const DispatchSlot* loaded = slot_of(b, sent[0][k].ids[1], 1);
+    const unsigned reader = sent[0][k + 1].ids[0];
+    const DispatchSlot* move = slot_of(b, reader, 0);
+    if (!loaded || !move) continue;
+    const Events e = events_of(b, reader);
+    on_p0 += loaded->byp_load && loaded->rd.preg == 0;
+    const bool ok = move->rs1.preg == loaded->rd.preg && move->move_elim && move->rd.preg == loaded->rd.preg &&
+                    e.renamed == 2 && e.move_eligible == 1 && e.move_eliminated == 1 && e.zero_idiom == 0 &&
+                    e.decline_saturated == 0 && e.decline_full == 0 && e.decline_ports == 0 &&
+                    e.byp_predicted == 0 && e.byp_made == 0 && e.byp_declined == 0;
+    if (ok) continue;
+    wrong++;
+    if (!first_wrong.empty()) continue;
+    std::ostringstream text;
+    text << "pass " << k + 1 << ", " << group_name(reader) << ": expected the move of x3 eliminated onto the load's p"
+         << loaded->rd.preg << " with renamed 2 move_eligible 1 move_eliminated 1 and no decline; seen "
+         << slot_text(*move) << "; " << events_text(e);
+    first_wrong = text.str();
+  }
+  std::ostringstream text;
+  text << "moves of the loaded x3: " << wrong << " differ, " << on_p0
+       << " of the loads they read were bypassed from p0; the first: " << first_wrong;
+  b.check(wrong == 0 && on_p0 > 0, text.str());
+}
+
+// Control: the group ahead stores x3, which holds the register of the last
+// load, so the bypass is a share on the second root and is declined once
+// for the port.
+void bypass_register_one_port_behind_move(Bench& b) {
+  if (!one_port(b)) return;
+  send_all(b, {{op(addi(3, 0, 7))}});
+  const Group store = at_pcs(0x1900, {op(addi(1, 1, 1)), low_access(sd(3, 0, kLowBuffer))});
+  const Group load = at_pcs(0x1908, {op(mv(2, 1)), low_access(ld(3, 0, kLowBuffer))});
+  const auto sent = flow(b, {{{store, load}, 300}}, kOnePortCommitDelay);
+  if (b.failed()) return;
+  expect_store_data(b, sent[0].back().ids[0], 1, false, "sd x3");
+  const Tally tally = check_phase(b, sent[0], 0, 1, behind_move_shape(false), "one port, store of a register");
+  expect_predicted(b, tally, "one port, store of a register");
+}
+
 }  // namespace
 
 void add_p0_bypass_tests(std::vector<TestCase>& tests) {
@@ -378,6 +492,9 @@ void add_p0_bypass_tests(std::vector<TestCase>& tests) {
   tests.push_back({"bypass_p0_log_producer_past_ports", bypass_p0_log_producer_past_ports, true});
   tests.push_back({"bypass_p0_same_group_past_ports", bypass_p0_same_group_past_ports, true});
   tests.push_back({"bypass_register_last_group_past_ports", bypass_register_last_group_past_ports, true});
+  tests.push_back({"bypass_p0_one_port_behind_move", bypass_p0_one_port_behind_move, false});
+  tests.push_back({"bypass_p0_one_port_read_next_group", bypass_p0_one_port_read_next_group, false});
+  tests.push_back({"bypass_register_one_port_behind_move", bypass_register_one_port_behind_move, false});
 }
 
 }  // namespace rmr
