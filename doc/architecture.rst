@@ -855,12 +855,23 @@ joined on one port. The recovery unit groups the shares of the walked row
 by register with pairwise compares of the slots' registers and share flags,
 numbers the registers in slot order of their first share, and sends each
 with the count of its squashed shares on its own port. An assertion checks
-the bound of K registers per row. The compares are made a cycle ahead, on
-the row that the rename log reads into its walk register, and only their 15
-result bits are registered beside the row. The numbering, the port
-registers and the counts of the slots still to be undone are formed in the
-walk cycle, which keeps the read-ahead cycle (next row, log read, share
-flags) to one compare more than before.
+the bound of K registers per row. The grouping is done a cycle ahead, on
+the row that the rename log reads into its walk register. The port of every
+slot and the register of every port are registered beside the row, so the
+port registers leave the unit from flops, and the walk cycle only counts
+the slots still to be undone, whose range is found a cycle ahead as well.
+
+The read-ahead cycle then holds the next row, the log read and the
+grouping, and the next row is made early for it:
+
+- Every snapshot is tested against a point in the cycle the point is
+  accepted, and the restore cycle picks the nearest snapshot from these
+  registered tests.
+- Each row of the exception share walk is found a cycle ahead. The first
+  one is found in every cycle before the copy, from the tail that the log
+  will hold after that cycle's cut. Only a group that takes a row in the
+  acceptance cycle can still move that tail, and its row, if the group
+  made a share, is then the youngest one in flight.
 
 Snapshots resolved during a recovery are freed at the end of its last
 cycle, not in the first idle cycle after it. By then the branch may have

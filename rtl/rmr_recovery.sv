@@ -92,6 +92,10 @@ module rmr_recovery
     return (row == '0) ? RowBits'(Cfg.RobRows - 1) : row - RowBits'(1);
   endfunction
 
+  function automatic logic [RowBits-1:0] row_next(input logic [RowBits-1:0] row);
+    return (row == RowBits'(Cfg.RobRows - 1)) ? '0 : row + RowBits'(1);
+  endfunction
+
   // Age is the distance from base, taken mod RobRows. Comparing the wrap of
   // each row against base avoids the subtract and the mod on the intake path.
   function automatic logic row_before(input logic [RowBits-1:0] a, input logic [RowBits-1:0] b,
@@ -108,6 +112,116 @@ module rmr_recovery
     return row_before(a.row, b.row, base) | ((a.row == b.row) & (a.keep < b.keep));
   endfunction
 
+  // Highest row of a mask. The rows are taken in groups of eight, so that the
+  // priority chain stays short and the result is an OR of one-hot terms.
+  localparam int unsigned RowGroups = (Cfg.RobRows + 7) / 8;
+
+  typedef struct packed {
+    logic               found;
+    logic [RowBits-1:0] row;
+  } row_pick_t;
+
+  function automatic row_pick_t highest_row(input logic [Cfg.RobRows-1:0] rows);
+    logic      [RowGroups*8-1:0]      padded;
+    logic      [  RowGroups-1:0]      group_any;
+    logic      [  RowGroups-1:0][2:0] group_low;
+    row_pick_t                        pick;
+    padded = (RowGroups * 8)'(rows);
+    for (int g = 0; g < RowGroups; g++) begin
+      group_any[g] = |padded[g*8+:8];
+      group_low[g] = '0;
+      for (int j = 0; j < 8; j++) begin
+        if (padded[g*8+j]) group_low[g] = 3'(j);
+      end
+    end
+    pick.found = |group_any;
+    pick.row   = '0;
+    for (int g = 0; g < RowGroups; g++) begin
+      logic higher;
+      higher = 1'b0;
+      for (int h = g + 1; h < RowGroups; h++) higher |= group_any[h];
+      if (group_any[g] && !higher) pick.row |= RowBits'(g * 8 + int'(group_low[g]));
+    end
+    return pick;
+  endfunction
+
+  // Highest row of a mask below the row top. The groups below the group of top are chosen
+  // whole, so that top, which comes late, only selects among results of the groups.
+  function automatic row_pick_t highest_below(input logic [Cfg.RobRows-1:0] rows,
+                                              input logic [RowBits-1:0] top);
+    logic        [RowGroups*8-1:0]      padded;
+    logic        [  RowGroups-1:0]      group_any;
+    logic        [  RowGroups-1:0][2:0] group_low;
+    logic        [  RowGroups-1:0]      group_below;
+    logic        [            7:0]      own;  // rows of the group of top, below top
+    logic        [            2:0]      own_low;
+    int unsigned                        top_group;
+    int unsigned                        top_low;
+    row_pick_t                          pick;
+    padded    = (RowGroups * 8)'(rows);
+    top_group = int'(top) >> 3;
+    top_low   = int'(top) & 7;
+    own       = '0;
+    for (int g = 0; g < RowGroups; g++) begin
+      group_any[g] = |padded[g*8+:8];
+      group_low[g] = '0;
+      for (int j = 0; j < 8; j++) begin
+        if (padded[g*8+j]) group_low[g] = 3'(j);
+      end
+      group_below[g] = group_any[g] & (g < top_group);
+      if (g == top_group) own = padded[g*8+:8];
+    end
+
+    own_low = '0;
+    for (int j = 0; j < 8; j++) begin
+      own[j] &= j < top_low;
+      if (own[j]) own_low = 3'(j);
+    end
+
+    pick.found = (own != '0) | (group_below != '0);
+    pick.row   = RowBits'(top_group * 8 + int'(own_low));
+    if (own == '0) begin
+      pick.row = '0;
+      for (int g = 0; g < RowGroups; g++) begin
+        logic higher;
+        higher = 1'b0;
+        for (int h = g + 1; h < RowGroups; h++) higher |= group_below[h];
+        if (group_below[g] && !higher) pick.row |= RowBits'(g * 8 + int'(group_low[g]));
+      end
+    end
+    return pick;
+  endfunction
+
+  // Youngest row with a share among the rows from the point row up to below the top, or among
+  // every row. Rows below the point row have wrapped, so they are the younger ones. The row
+  // has no meaning when none is found.
+  function automatic row_pick_t youngest_share(input logic [Cfg.RobRows-1:0] shares,
+                                               input logic [RowBits-1:0] point_row,
+                                               input logic [RowBits-1:0] top, input logic all);
+    logic      [Cfg.RobRows-1:0] from_point;
+    row_pick_t                   young;  // with every row in range
+    row_pick_t                   old;
+    row_pick_t                   below;
+    row_pick_t                   pick;
+    for (int r = 0; r < Cfg.RobRows; r++) begin
+      from_point[r] = RowBits'(r) >= point_row;
+    end
+    young = highest_row(shares & ~from_point);
+    old   = highest_row(shares & from_point);
+    below = highest_below(shares, top);
+
+    // With the range wrapped, every row below the top is younger than the point row.
+    if (all) begin
+      pick = young.found ? young : old;
+    end else if (point_row > top) begin
+      pick = below.found ? below : old;
+    end else begin
+      pick.found = below.found & (below.row >= point_row);
+      pick.row   = below.row;
+    end
+    return pick;
+  endfunction
+
   // Rows past the last one read as empty.
   function automatic logic [CountBits-1:0] row_len(
       input logic [Cfg.RobRows-1:0][CountBits-1:0] lens, input logic [RowBits-1:0] row);
@@ -117,6 +231,75 @@ module rmr_recovery
       if (row == RowBits'(r)) len = lens[r];
     end
     return len;
+  endfunction
+
+  // SHARE GROUPING
+  // The shares of a row are grouped by register with pairwise compares of the slots' registers
+  // and share flags. The registers are numbered in slot order of their first share, and each
+  // goes out on the port of its number. Every share of the row counts, those past its length
+  // included, which all come from one group.
+  typedef struct packed {
+    logic [W-1:0][K-1:0]        slot_port;  // [i][p]: the share of slot i goes out on port p
+    logic [K-1:0]               port_fp;
+    logic [K-1:0][PregBits-1:0] port_preg;
+    logic                       over;       // more than K registers
+  } row_group_t;
+
+  function automatic row_group_t group_row(input log_entry_t [W-1:0] entry);
+    row_group_t                group;
+    logic       [W-1:0]        shared;
+    logic       [W-1:0][W-1:0] same;  // [i][m], for an older share m of one register
+    logic       [W-1:0]        first;
+    logic       [  K:0]        rank;
+    logic       [W-1:0][K-1:0] lead_port;  // slot i holds the first share of port p
+
+    for (int i = 0; i < W; i++) begin
+      shared[i] = entry[i].rd_valid & entry[i].share;
+    end
+    same = '0;
+    for (int i = 0; i < W; i++) begin
+      for (int m = 0; m < i; m++) begin
+        same[i][m] = shared[i] & shared[m] & (entry[i].rd_fp == entry[m].rd_fp)
+                   & (entry[i].new_preg == entry[m].new_preg);
+      end
+    end
+    for (int i = 0; i < W; i++) begin
+      first[i] = shared[i] & ~|same[i];
+    end
+
+    // Numbering of the first shares, with the count of older ones kept one-hot and its top bit
+    // for K or more, which keeps adders off the path
+    rank = (K + 1)'(1);
+    group.over = 1'b0;
+    for (int i = 0; i < W; i++) begin
+      lead_port[i] = {K{first[i]}} & rank[K-1:0];
+      group.over |= first[i] & rank[K];
+      if (first[i]) begin
+        rank[K] = rank[K] | rank[K-1];
+        for (int p = K - 1; p > 0; p--) rank[p] = rank[p-1];
+        rank[0] = 1'b0;
+      end
+    end
+
+    // Later shares follow the first share of their register
+    for (int i = 0; i < W; i++) begin
+      for (int p = 0; p < K; p++) begin
+        group.slot_port[i][p] = lead_port[i][p];
+        for (int m = 0; m < i; m++) begin
+          group.slot_port[i][p] |= same[i][m] & lead_port[m][p];
+        end
+      end
+    end
+
+    group.port_fp   = '0;
+    group.port_preg = '0;
+    for (int p = 0; p < K; p++) begin
+      for (int i = 0; i < W; i++) begin
+        group.port_fp[p] |= lead_port[i][p] & entry[i].rd_fp;
+        group.port_preg[p] |= {PregBits{lead_port[i][p]}} & entry[i].new_preg;
+      end
+    end
+    return group;
   endfunction
 
   // STATE
@@ -224,9 +407,15 @@ module rmr_recovery
   end
 
   // RESTORE CHOICE
+  // Every snapshot is tested against a point in the cycle the point is accepted, a snapshot
+  // taken in that cycle included, so that the restore cycle starts from registers.
   logic [    Snaps-1:0] snap_squashed;
   logic [    Snaps-1:0] snap_candidate;
   logic [    Snaps-1:0] snap_exact;
+  logic [    Snaps-1:0] snap_squashed_q;  // the point squashes the branch
+  logic [    Snaps-1:0] snap_squashed_d;
+  logic [    Snaps-1:0] snap_covers_q;  // the snapshot is at or younger than the point
+  logic [    Snaps-1:0] snap_covers_d;
   logic [    Snaps-1:0] snap_nearest;
   logic                 restore_found;
   logic [ SnapBits-1:0] restore_id;
@@ -236,16 +425,44 @@ module rmr_recovery
   logic                 restore_walk;
   logic [  RowBits-1:0] tail_last;
 
+  // A snapshot taken in this cycle is tested once, from the capture inputs.
   always_comb begin
+    point_t taken_pos;
+    point_t taken_point;
+    logic   taken_squashed;
+    logic   taken_covers;
+    taken_pos      = '{row: snap_row_i, keep: CountBits'(snap_slot_i)};
+    taken_point    = '{row: snap_row_i, keep: CountBits'(snap_slot_i) + CountBits'(1)};
+    taken_squashed = ~point_before(taken_pos, accept_point, base);
+    taken_covers   = ~point_before(taken_point, accept_point, base);
     for (int i = 0; i < Snaps; i++) begin
       point_t branch_pos;
       point_t branch_point;
-      branch_pos        = '{row: snap_row_q[i], keep: CountBits'(snap_slot_q[i])};
-      branch_point      = '{row: snap_row_q[i], keep: CountBits'(snap_slot_q[i]) + CountBits'(1)};
-      snap_squashed[i]  = snap_valid_q[i] & ~point_before(branch_pos, point_q, base_q);
-      snap_candidate[i] = snap_valid_q[i] & ~point_before(branch_point, point_q, base_q);
-      snap_exact[i]     = snap_valid_q[i] & (branch_point == point_q);
+      branch_pos = '{row: snap_row_q[i], keep: CountBits'(snap_slot_q[i])};
+      branch_point = '{row: snap_row_q[i], keep: CountBits'(snap_slot_q[i]) + CountBits'(1)};
+      snap_squashed_d[i] = snap_capture[i] ? taken_squashed :
+          ~point_before(branch_pos, accept_point, base);
+      snap_covers_d[i] = snap_capture[i] ? taken_covers :
+          ~point_before(branch_point, accept_point, base);
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_squashed_q <= '0;
+      snap_covers_q   <= '0;
+    end else if (accept) begin
+      snap_squashed_q <= snap_squashed_d;
+      snap_covers_q   <= snap_covers_d;
+    end
+  end
+
+  always_comb begin
+    snap_squashed  = snap_valid_q & snap_squashed_q;
+    snap_candidate = snap_valid_q & snap_covers_q;
+    // The snapshot is exactly at the point when it covers the point and its branch is not
+    // squashed, because the branch is the slot just before the snapshot's point.
+    snap_exact     = snap_valid_q & snap_covers_q & ~snap_squashed_q;
 
     // The nearest candidate is the one with no older candidate.
     for (int i = 0; i < Snaps; i++) begin
@@ -274,19 +491,25 @@ module rmr_recovery
   end
 
   // WALK
-  logic                 walk_at_point;
+  // Whether the walk row is the point row, and the slots that the walk undoes in it, are found
+  // a cycle ahead with the row and its length. The point they take can only change by an
+  // acceptance, which is never followed by a walk or share walk cycle.
+  logic                 walk_at_point_q;
+  logic                 walk_at_point_d;
   logic                 walk_done;
   logic [CountBits-1:0] walk_low;
-  logic [CountBits-1:0] walk_len;
-  logic [CountBits-1:0] walk_len_q;  // the length of the walk row, read a cycle ahead
+  logic [CountBits-1:0] walk_len;  // the length of the walk row, for the checks
+  logic [CountBits-1:0] walk_len_d;  // the length of the next walk row
+  logic [CountBits-1:0] walk_end_d;  // end of the slots undone, with the share walk's own
+  logic [        W-1:0] walk_slots_q;  // slots of the walk row that the walk undoes
+  logic [        W-1:0] walk_slots_d;
   logic [  RowBits-1:0] walk_row_prev;
 
   always_comb begin
-    walk_at_point = walk_row_q == point_q.row;
-    walk_low      = walk_at_point ? point_q.keep : '0;
-    walk_len      = walk_len_q;
+    walk_low = walk_at_point_q ? point_q.keep : '0;
+    walk_len = row_len(row_len_i, walk_row_q);
     walk_row_prev = row_prev(walk_row_q);
-    walk_done     = walk_at_point | ((walk_row_prev == point_q.row) & (point_len <= point_q.keep));
+    walk_done = walk_at_point_q | ((walk_row_prev == point_q.row) & (point_len <= point_q.keep));
   end
 
   assign walk_row_o      = walk_row_q;
@@ -294,13 +517,25 @@ module rmr_recovery
 
   // The walk row's length is read a cycle ahead, like its log entries. Only a cut in the same
   // cycle can change it, which is the restore's cut of the row the walk then starts from.
+  always_comb begin
+    walk_len_d = row_len(row_len_i, walk_row_d);
+    if (cut_o && cut_row_o == walk_row_d) walk_len_d = cut_len_o;
+
+    walk_at_point_d = walk_row_d == point_q.row;
+    for (int i = 0; i < W; i++) begin
+      walk_slots_d[i] = (walk_at_point_d ? (CountBits'(i) >= point_q.keep) : 1'b1)
+          && CountBits'(i) < walk_end_d;
+    end
+  end
+
+  // After reset the walk row and the point are both row 0.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_len_q <= '0;
-    end else if (cut_o && cut_row_o == walk_row_d) begin
-      walk_len_q <= cut_len_o;
+      walk_at_point_q <= 1'b1;
+      walk_slots_q <= '0;
     end else begin
-      walk_len_q <= row_len(row_len_i, walk_row_d);
+      walk_at_point_q <= walk_at_point_d;
+      walk_slots_q <= walk_slots_d;
     end
   end
   assign walk_cycle_o = state_q == RecWalk;
@@ -313,8 +548,7 @@ module rmr_recovery
     int_return_o = '0;
     fp_return_o  = '0;
     for (int i = 0; i < W; i++) begin
-      if (walk_cycle_o && CountBits'(i) >= walk_low && CountBits'(i) < walk_len
-          && walk_entry_i[i].rd_valid) begin
+      if (walk_cycle_o && walk_slots_q[i] && walk_entry_i[i].rd_valid) begin
         undo_valid_o[i] = 1'b1;
         undo_fp_o[i]    = walk_entry_i[i].rd_fp;
         undo_arch_o[i]  = walk_entry_i[i].rd;
@@ -393,159 +627,147 @@ module rmr_recovery
   // subtracts the shares of its slots not yet committed. It starts from the current tail, so
   // rows that a branch walk has already undone are not subtracted again.
   if (Sharing) begin : g_share
-    logic                 share_walk_q;
-    logic [CountBits-1:0] point_len_q;  // length of the point row before the copy cuts it
-    logic [  RowBits-1:0] share_top;  // rows from the point row up to below this one remain
-    logic                 share_all;
-    logic [     Rows-1:0] share_rows;
-    logic [     Rows-1:0] share_wrapped;
-    logic [CountBits-1:0] unshare_len;
+    logic                      share_walk_q;
+    logic      [CountBits-1:0] point_len_q;  // length of the point row before the copy cuts it
+    logic      [  RowBits-1:0] tail_next;  // the tail after this cycle's cut, as the log sets it
+    logic      [  RowBits-1:0] tail_next_q;
+    logic                      tail_share;  // the row at tail_next_q makes a share
+    row_pick_t                 share_next_q;  // the next row of the share walk, found a cycle ahead
+    row_pick_t                 share_pick;
+    logic      [  RowBits-1:0] ahead_point;
+    logic      [  RowBits-1:0] ahead_top;
+    logic                      ahead_all;
+    logic      [CountBits-1:0] point_len_d;
 
+    // Each row of the share walk is found a cycle ahead, so that the log read of the walk
+    // starts from a register. The first row is found in every cycle before the copy, from the
+    // tail that the log will hold. Only a group that takes a row in the acceptance cycle can
+    // move that tail, and its row is then the youngest one in flight.
     always_comb begin
-      share_top = share_walk_q ? walk_row_q : tail_row_i;
-      share_all = ~share_walk_q & (rows_used_i == RowCountBits'(Rows));
-      for (int r = 0; r < Rows; r++) begin
-        logic from_point;
-        logic below_top;
-        from_point = RowBits'(r) >= point_q.row;
-        below_top = RowBits'(r) < share_top;
-        share_rows[r] = row_share_i[r] & (share_all | ((point_q.row <= share_top)
-            ? (from_point & below_top) : (from_point | below_top)));
-        share_wrapped[r] = share_rows[r] & ~from_point;
-      end
+      tail_next = tail_row_i;
+      if (cut_o) tail_next = (cut_len_o != '0) ? row_next(cut_row_o) : cut_row_o;
 
-      // Rows below the point row have wrapped, so they are the younger ones.
-      share_row_next = '0;
+      tail_share = 1'b0;
       for (int r = 0; r < Rows; r++) begin
-        if ((share_wrapped == '0) ? share_rows[r] : share_wrapped[r]) share_row_next = RowBits'(r);
+        tail_share |= row_share_i[r] & (tail_next_q == RowBits'(r));
       end
-      share_more = (exception_copy | share_walk_q) & (share_rows != '0);
+      share_pick = share_next_q;
+      if (tail_row_i != tail_next_q && tail_share) begin
+        share_pick.found = 1'b1;
+        share_pick.row   = tail_next_q;
+      end
+      share_row_next = share_pick.row;
+      share_more = (exception_copy | share_walk_q) & share_pick.found;
+
+      // The first row of a copy is searched from the commit row, which is the point of the
+      // copy. A commit in the cycle before would hold the copy back, so the row stays put.
+      if (share_more) begin
+        ahead_point = point_q.row;
+        ahead_top   = share_pick.row;
+        ahead_all   = 1'b0;
+      end else begin
+        ahead_point = commit_row_i;
+        ahead_top   = tail_next;
+        ahead_all   = (rows_used_i == RowCountBits'(Rows)) && (tail_next == tail_row_i);
+      end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         share_walk_q <= 1'b0;
         point_len_q  <= '0;
+        tail_next_q  <= '0;
+        share_next_q <= '0;
       end else begin
         share_walk_q <= share_more;
-        if (exception_copy) point_len_q <= point_len;
+        point_len_q  <= point_len_d;
+        tail_next_q  <= tail_next;
+        share_next_q <= youngest_share(row_share_i, ahead_point, ahead_top, ahead_all);
       end
     end
 
+    // At the point row the share walk takes the length from before the copy.
     assign share_walk  = share_walk_q;
-    assign unshare_len = (share_walk_q & walk_at_point) ? point_len_q : walk_len;
+    assign point_len_d = exception_copy ? point_len : point_len_q;
+    assign walk_end_d  = (share_more && walk_at_point_d) ? point_len_d : walk_len_d;
 
     // Grouping of the row
-    // The shares of the row that the log reads for the next cycle are
-    // compared pairwise by register, and only the compare bits are
-    // registered beside the row. The walk cycle numbers the registers in slot
-    // order of their first share and counts the slots it undoes.
-    logic [W-1:0][        W-1:0] same_q;  // [i][m], for an older share m of one register
-    logic [W-1:0][        W-1:0] same_d;
-    logic [W-1:0]                shared;
-    logic [W-1:0]                first;
-    logic [W-1:0][CountBits-1:0] first_number;
-    logic [W-1:0][CountBits-1:0] number;
-    logic [W-1:0][        K-1:0] slot_port;
-    logic                        row_over;  // more than K registers
-
-    always_comb begin
-      same_d = '0;
-      for (int i = 0; i < W; i++) begin
-        for (int m = 0; m < i; m++) begin
-          same_d[i][m] = walk_entry_next_i[i].rd_valid & walk_entry_next_i[i].share
-                       & walk_entry_next_i[m].rd_valid & walk_entry_next_i[m].share
-                       & (walk_entry_next_i[i].rd_fp == walk_entry_next_i[m].rd_fp)
-                       & (walk_entry_next_i[i].new_preg == walk_entry_next_i[m].new_preg);
-        end
-      end
-    end
+    // The row that the log reads for the next cycle is grouped here, and only the ports of its
+    // slots and the registers of the ports are kept beside it, so that the walk cycle counts
+    // the slots it undoes and nothing more.
+    row_group_t group_q;
 
     always_ff @(posedge clk_i) begin
-      same_q <= same_d;
-    end
-
-    always_comb begin
-      // Numbering takes every share of the row, those past its length included, which all come
-      // from one group, so that the length, which is formed late, reaches only the counts.
-      for (int i = 0; i < W; i++) begin
-        shared[i] = walk_entry_i[i].rd_valid & walk_entry_i[i].share;
-      end
-      for (int i = 0; i < W; i++) begin
-        first[i] = shared[i];
-        for (int m = 0; m < i; m++) begin
-          first[i] &= ~(same_q[i][m] & shared[m]);
-        end
-      end
-      for (int i = 0; i < W; i++) begin
-        first_number[i] = '0;
-        for (int m = 0; m < i; m++) begin
-          first_number[i] += CountBits'(first[m]);
-        end
-      end
-      row_over = 1'b0;
-      for (int i = 0; i < W; i++) begin
-        number[i] = first_number[i];
-        for (int m = 0; m < i; m++) begin
-          if (same_q[i][m] & first[m]) number[i] = first_number[m];
-        end
-        row_over |= shared[i] & (32'(number[i]) >= K);
-        for (int p = 0; p < K; p++) begin
-          slot_port[i][p] = shared[i] & (number[i] == CountBits'(p));
-        end
-      end
+      group_q <= group_row(walk_entry_next_i);
     end
 
     // Walk cycle
     always_comb begin
       for (int p = 0; p < K; p++) begin
         unshare_count_o[p] = '0;
-        unshare_fp_o[p]    = 1'b0;
-        unshare_preg_o[p]  = '0;
         for (int i = 0; i < W; i++) begin
-          if (CountBits'(i) >= walk_low && CountBits'(i) < unshare_len) begin
-            unshare_count_o[p] += CountBits'(slot_port[i][p]);
-          end
-          if (first[i] && slot_port[i][p]) begin
-            unshare_fp_o[p]   = walk_entry_i[i].rd_fp;
-            unshare_preg_o[p] = walk_entry_i[i].new_preg;
-          end
+          unshare_count_o[p] += CountBits'(walk_slots_q[i] & group_q.slot_port[i][p]);
         end
         unshare_valid_o[p] = (walk_cycle_o || share_walk_q) && unshare_count_o[p] != '0;
       end
+      unshare_fp_o   = group_q.port_fp;
+      unshare_preg_o = group_q.port_preg;
     end
 
 `ifndef SYNTHESIS
-    // The compare bits registered beside the row match the row the walk reads.
-    logic [W-1:0][W-1:0] same_now;
+    // The rows found ahead match the rows that the walk would find now.
+    row_pick_t share_now;
 
-    always_comb begin
-      same_now = '0;
-      for (int i = 0; i < W; i++) begin
-        for (int m = 0; m < i; m++) begin
-          same_now[i][m] = walk_entry_i[i].rd_valid & walk_entry_i[i].share
-                         & walk_entry_i[m].rd_valid & walk_entry_i[m].share
-                         & (walk_entry_i[i].rd_fp == walk_entry_i[m].rd_fp)
-                         & (walk_entry_i[i].new_preg == walk_entry_i[m].new_preg);
-        end
-      end
-    end
+    assign share_now = youngest_share(
+        row_share_i,
+        point_q.row,
+        share_walk_q ? walk_row_q : tail_row_i,
+        !share_walk_q && rows_used_i == RowCountBits'(Rows)
+    );
+
+    a_share_row_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      exception_copy || share_walk_q |-> share_pick.found == share_now.found
+          && (!share_now.found || share_pick.row == share_now.row))
+    else $error("share row found ahead differs from the youngest share row");
+
+    a_share_slots_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      share_walk_q |-> walk_at_point_q == (walk_row_q == point_q.row)
+          && walk_slots_q == slots_between(
+        walk_low, walk_at_point_q ? point_len_q : walk_len
+    ))
+    else $error("share walk slots found ahead differ from those of the walk row");
+
+    a_tail_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        rst_ni
+    ) && tail_row_i != tail_next_q |-> tail_row_i == row_next(
+        tail_next_q
+    ))
+    else $error("tail moved by more than one row");
+
+    // The grouping kept beside the row matches the row the walk reads.
+    row_group_t group_now;
+
+    assign group_now = group_row(walk_entry_i);
 
     a_walk_row_within_ports :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walk_cycle_o || share_walk_q |-> !row_over)
+      walk_cycle_o || share_walk_q |-> !group_now.over)
     else $error("walked row holds shares of more than %0d registers", K);
 
     a_walk_row_grouped :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walk_cycle_o || share_walk_q |-> same_q == same_now)
-    else $error("compare bits of the walked row do not match the row");
+      walk_cycle_o || share_walk_q |-> group_q == group_now)
+    else $error("grouping of the walked row does not match the row");
 `endif
   end else begin : g_no_share
     logic unused_share;
 
     assign share_walk      = 1'b0;
     assign share_more      = 1'b0;
+    assign walk_end_d      = walk_len_d;
     assign share_row_next  = '0;
     assign unshare_valid_o = '0;
     assign unshare_fp_o    = '0;
@@ -618,12 +840,50 @@ module rmr_recovery
   end
 
   // ASSERTIONS
-  a_walk_len_ahead :
+  function automatic logic [W-1:0] slots_between(input logic [CountBits-1:0] low,
+                                                 input logic [CountBits-1:0] high);
+    logic [W-1:0] slots;
+    for (int i = 0; i < W; i++) begin
+      slots[i] = CountBits'(i) >= low && CountBits'(i) < high;
+    end
+    return slots;
+  endfunction
+
+  // The snapshot tests made at the acceptance hold for the snapshots and the point as they
+  // stand in the restore cycle.
+  logic [Snaps-1:0] squashed_now;
+  logic [Snaps-1:0] covers_now;
+  logic [Snaps-1:0] exact_now;
+
+  always_comb begin
+    for (int i = 0; i < Snaps; i++) begin
+      point_t branch_pos;
+      point_t branch_point;
+      branch_pos      = '{row: snap_row_q[i], keep: CountBits'(snap_slot_q[i])};
+      branch_point    = '{row: snap_row_q[i], keep: CountBits'(snap_slot_q[i]) + CountBits'(1)};
+      squashed_now[i] = ~point_before(branch_pos, point_q, base_q);
+      covers_now[i]   = ~point_before(branch_point, point_q, base_q);
+      exact_now[i]    = branch_point == point_q;
+    end
+  end
+
+  a_restore_tests_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == RecWalk |-> walk_len_q == row_len(
-      row_len_i, walk_row_q
+    state_q == RecRestore |-> snap_squashed_q == squashed_now && snap_covers_q == covers_now
+        && (snap_covers_q & ~snap_squashed_q) == exact_now)
+  else $error("snapshot tests made at the acceptance differ from those of the restore cycle");
+
+  a_walk_slots_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_cycle_o |-> walk_at_point_q == (walk_row_q == point_q.row)
+        && walk_slots_q == slots_between(
+      walk_low, walk_len
   ))
-  else $error("walk length read ahead differs from the row's length");
+  else $error("walk slots found ahead differ from those of the walk row");
+
+  // No request can be older than an exception point, which is the commit position.
+  a_copy_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_o |-> !accept);
 
   logic in_reset;
   logic one_action;
@@ -656,7 +916,7 @@ module rmr_recovery
 
   a_walk_point_row :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    walk_cycle_o && walk_at_point |-> walk_len > point_q.keep);
+    walk_cycle_o && walk_at_point_q |-> walk_len > point_q.keep);
 
   a_undo_in_walk :
   assert property (@(posedge clk_i) disable iff (in_reset)
