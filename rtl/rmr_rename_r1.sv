@@ -184,6 +184,9 @@ module rmr_rename_r1
   logic [W-1:0][Operands-1:0]               final_last;
   logic [W-1:0][Operands-1:0][SlotBits-1:0] final_slot;
   logic [W-1:0][Operands-1:0][PregBits-1:0] final_map_preg;
+  logic [W-1:0]                             data_link;  // rs2 pointers cut by the moves alone
+  logic [W-1:0]                             data_last;
+  logic [W-1:0][SlotBits-1:0]               data_slot;
   logic [W-1:0]                             eliminated;
   logic [W-1:0]                             elim_taken;  // eliminated if the bypass is taken
   logic [W-1:0]                             elim_dropped;
@@ -382,6 +385,22 @@ module rmr_rename_r1
       end
     end
 
+    // The rs2 pointers with the chain cut by the moves alone, for a store
+    // that a bypass names. Only moves older than the load lie on its chain.
+    always_comb begin
+      for (int i = 0; i < W; i++) begin
+        if ((hop[i][1] & move_over) != '0) begin
+          data_link[i] = 1'b1;
+          data_last[i] = 1'b0;
+          data_slot[i] = operand_link_slot[i][1];
+        end else begin
+          data_link[i] = root_link[i][1];
+          data_last[i] = root_last[i][1];
+          data_slot[i] = root_slot[i][1];
+        end
+      end
+    end
+
   end else begin : gen_direct
     always_comb begin
       for (int i = 0; i < W; i++) begin
@@ -395,6 +414,9 @@ module rmr_rename_r1
         key_last[i] = 1'b0;
         key_slot[i] = '0;
         key_arch[i] = '0;
+        data_link[i] = operand_link[i][1];
+        data_last[i] = direct_last[i][1];
+        data_slot[i] = direct_slot[i][1];
       end
       move_sharer = '0;
       move_o      = '0;
@@ -575,14 +597,14 @@ module rmr_rename_r1
 
   // BYPASS VALUE POINTERS
   // A store that a bypass names is older than the load, so the moves on
-  // its chain are cut alike whether the bypass is counted or not. The p0
-  // test takes the cut of the moves alone, which keeps the bypass decision
-  // off its own input.
+  // its chain are older too and are cut alike whether the bypass is taken
+  // or not. The pointers and the p0 test take the cut of the moves alone,
+  // which keeps the bypass decision off its own input.
   always_comb begin
     for (int i = 0; i < W; i++) begin
-      value_link_o[i]     = final_link[i][1];
-      value_last_o[i]     = final_last[i][1];
-      value_slot_o[i]     = final_slot[i][1];
+      value_link_o[i]     = data_link[i];
+      value_last_o[i]     = data_last[i];
+      value_slot_o[i]     = data_slot[i];
       value_map_preg_o[i] = final_map_preg[i][1];
       value_zero_o[i]     = value_zero[i];
     end
@@ -779,6 +801,13 @@ module rmr_rename_r1
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       sharer[i] |-> over[i] == (!on_load[i] && 32'(check_number[i]) >= K))
     else $error("cut of slot %0d differs from its root's number", i);
+
+    a_data_pointer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (predicted_i >> (i + 1)) != '0
+      |-> data_link[i] == final_link[i][1] && data_last[i] == final_last[i][1]
+          && data_slot[i] == final_slot[i][1])
+    else $error("rs2 pointer of slot %0d below the load depends on the bypass", i);
 
     a_move_outcome :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
