@@ -230,7 +230,7 @@ module rmr_share_buffer
   logic     [      K-1:0]        new_fits;
   logic     [      K-1:0]        matched;
   logic     [      K-1:0]        new_register;
-  count_t   [      K-1:0]        new_rank;
+  logic     [      K-1:0][  K:0] new_below;  // [p][m]: at least m new registers below port p
   logic     [      K-1:0][K-1:0] rank_select;  // [k][p]: port p holds the k-th new register
   logic     [      K-1:0]        rank_taken;
   tag_t     [      K-1:0]        rank_tag;
@@ -256,23 +256,41 @@ module rmr_share_buffer
         matched_ranks[p] |= room_ranks[e] & {W{share_hit[p][e]}};
       end
       new_register[p] = share_valid_i[p] && !matched[p] && !share_joined_i[p];
-      new_rank[p] = '0;
-      for (int q = 0; q < p; q++) begin
-        new_rank[p] = new_rank[p] + count_t'(new_register[q]);
+    end
+  end
+
+  // RANK AMONG THE NEW REGISTERS
+  // The matches come late, so the rank is not counted. Each port instead tests every set of
+  // lower ports for all of them holding new registers, and the free-entry thermometer, which
+  // comes from registered bits, is read at each count that such a set reaches.
+  always_comb begin
+    for (int p = 0; p < K; p++) begin
+      new_below[p]    = '0;
+      new_below[p][0] = 1'b1;
+      for (int lower = 1; lower < (1 << p); lower++) begin
+        logic all_new;
+        int   size;
+        all_new = 1'b1;
+        size    = 0;
+        for (int q = 0; q < p; q++) begin
+          if (lower[q]) begin
+            all_new &= new_register[q];
+            size++;
+          end
+        end
+        new_below[p][size] |= all_new;
       end
     end
 
     for (int p = 0; p < K; p++) begin
-      new_fits[p] = 1'b0;
-      for (int m = 0; m < K; m++) begin
-        new_fits[p] |= new_rank[p] == count_t'(m) && enough[m+1];
+      new_fits[p] = enough[1];
+      for (int m = 1; m < K; m++) begin
+        new_fits[p] &= !new_below[p][m] || enough[m+1];
       end
       share_full_o[p] = new_register[p] && !new_fits[p];
-      if (matched[p]) begin
-        share_accept_o[p] = matched_ranks[p];
-      end else begin
-        share_accept_o[p] = limit_ranks & {W{new_register[p] && new_fits[p]}};
-      end
+      // A port that matches gets no new-register answer, and one that does not has no
+      // matched ranks, so the two are joined without a select.
+      share_accept_o[p] = matched_ranks[p] | (limit_ranks & {W{new_register[p] && new_fits[p]}});
     end
 
     for (int k = 0; k < K; k++) begin
@@ -280,7 +298,7 @@ module rmr_share_buffer
       rank_capture[k] = '0;
       rank_bypass[k]  = 1'b0;
       for (int p = 0; p < K; p++) begin
-        rank_select[k][p] = new_register[p] && new_rank[p] == count_t'(k);
+        rank_select[k][p] = new_register[p] && new_below[p][k] && !new_below[p][k+1];
         rank_count[k] |= clip(share_count_i[p]) & {CounterBits{rank_select[k][p]}};
         rank_capture[k] |= count_ranks_of(
             count_ranks[p] & share_capture_i[p]
@@ -814,6 +832,25 @@ module rmr_share_buffer
     end
   end
 
+  // The rank of each port among the new registers is counted here, and the answers formed from
+  // the sets of lower ports must agree with it.
+  count_t [K-1:0] new_rank;
+  logic           rank_mismatch;
+
+  always_comb begin
+    rank_mismatch = 1'b0;
+    for (int p = 0; p < K; p++) begin
+      new_rank[p] = '0;
+      for (int q = 0; q < p; q++) begin
+        new_rank[p] = new_rank[p] + count_t'(new_register[q]);
+      end
+      rank_mismatch |= new_fits[p] != enough[new_rank[p]+1];
+      for (int k = 0; k < K; k++) begin
+        rank_mismatch |= rank_select[k][p] != (new_register[p] && new_rank[p] == count_t'(k));
+      end
+    end
+  end
+
   // The shares applied to each entry are counted again from the accepted counts at the ports:
   // that of the port that names the entry, or of the port whose new register it takes.
   logic apply_miscount;
@@ -914,6 +951,10 @@ module rmr_share_buffer
       !retire_valid_i[l] || !(|retire_zombie_match[l]))
     else $error("retire lane %0d names a zombie", l);
   end
+
+  a_new_rank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rank_mismatch)
+  else $error("new-register answers differ from the counted rank among the ports");
 
   a_applied_shares_accepted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !share_apply_i || !apply_miscount)
