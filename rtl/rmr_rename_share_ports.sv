@@ -138,14 +138,19 @@ module rmr_rename_share_ports
 
   // A register that the group allocates never matches an entry, so the
   // match takes no name from the list window. Two such ports meet exactly
-  // when they pick the same slot, which compares registered bits.
+  // when they pick the same slot, which compares registered bits. The new
+  // flag settles last, so it only masks the bypass value at the end.
   always_comb begin
     for (int p = 0; p < K; p++) begin
-      share_preg_o[p] = value_outside_i & {PregBits{pick_value[p] & ~share_new_o[p]}};
+      logic [PregBits-1:0] outside;
+      logic [PregBits-1:0] early;
+      outside = value_outside_i & {PregBits{pick_value[p]}};
+      early   = '0;
       for (int i = 0; i < W; i++) begin
-        share_preg_o[p] |= (source_map[i] & {PregBits{pick_map[p][i]}})
-                         | (last_preg_i[i] & {PregBits{pick_last[p][i]}});
+        early |= (source_map[i] & {PregBits{pick_map[p][i]}})
+               | (last_preg_i[i] & {PregBits{pick_last[p][i]}});
       end
+      share_preg_o[p] = early | (outside & {PregBits{~share_new_o[p]}});
     end
   end
 
@@ -229,8 +234,6 @@ module rmr_rename_share_ports
   end
 
   logic [K-1:0][K-1:0][Sets-1:0] picked;  // [p][q][m]: port p joins q over the set m between
-  logic [W-1:0][K-1:0][Sets-1:0] set_hit;  // [i][q][m]: target q accepts slot i so shifted
-  logic [W-1:0][K-1:0]           own_hit;  // [i][p]: port p accepts slot i's own rank
 
   always_comb begin
     for (int p = 0; p < K; p++) begin
@@ -246,12 +249,26 @@ module rmr_rename_share_ports
     end
   end
 
+  // Each slot reads the answer of its target at one rank, which the registered ranks and the
+  // joins choose ahead, so the answers only pass one AND-OR.
+  logic [W-1:0][K-1:0][W-1:0] read_rank;  // [i][t]: rank of slot i in the order of target t
+  logic [W-1:0][K-1:0]        read_full;  // [i][t]: slot i goes to target t
+
   always_comb begin
     for (int i = 0; i < W; i++) begin
-      for (int q = 0; q < K; q++) begin
-        own_hit[i][q] = (share_accept_i[q] & share_i.slot[i].rank) != '0;
-        for (int m = 0; m < Sets; m++) begin
-          set_hit[i][q][m] = (share_accept_i[q] & (share_i.slot[i].rank << set_offset[q][m])) != '0;
+      for (int t = 0; t < K; t++) begin
+        read_rank[i][t] = '0;
+        read_full[i][t] = 1'b0;
+        for (int p = 0; p < K; p++) begin
+          if (p == t) begin
+            read_rank[i][t] |= share_i.slot[i].rank & {W{share_i.slot[i].port[p] & ~joined[p]}};
+            read_full[i][t] |= share_i.slot[i].port[p] & ~joined[p];
+          end
+          for (int m = 0; m < Sets; m++) begin
+            read_rank[i][t] |= (share_i.slot[i].rank << set_offset[t][m])
+                             & {W{share_i.slot[i].port[p] & picked[p][t][m]}};
+            read_full[i][t] |= share_i.slot[i].port[p] & picked[p][t][m];
+          end
         end
       end
     end
@@ -263,15 +280,9 @@ module rmr_rename_share_ports
       logic full;
       kept = 1'b0;
       full = 1'b0;
-      for (int p = 0; p < K; p++) begin
-        kept |= share_i.slot[i].port[p] & ~joined[p] & own_hit[i][p];
-        full |= share_i.slot[i].port[p] & ~joined[p] & share_full_i[p];
-        for (int q = 0; q < K; q++) begin
-          for (int m = 0; m < Sets; m++) begin
-            kept |= share_i.slot[i].port[p] & picked[p][q][m] & set_hit[i][q][m];
-            full |= share_i.slot[i].port[p] & picked[p][q][m] & share_full_i[q];
-          end
-        end
+      for (int t = 0; t < K; t++) begin
+        kept |= (share_accept_i[t] & read_rank[i][t]) != '0;
+        full |= read_full[i][t] & share_full_i[t];
       end
       declined_buffer_o[i]    = Sharing & share_made_i[i] & ~kept;
       declined_full_o[i]      = declined_buffer_o[i] & full;
@@ -299,6 +310,38 @@ module rmr_rename_share_ports
         end
       end
     end
+
+`ifndef SYNTHESIS
+    // The declines as each port's answer is read at the slot's rank, shifted for every port
+    // it joins, which the one AND-OR over the chosen ranks must equal.
+    logic [W-1:0] kept_by_port;
+    logic [W-1:0] full_by_port;
+
+    always_comb begin
+      for (int i = 0; i < W; i++) begin
+        kept_by_port[i] = 1'b0;
+        full_by_port[i] = 1'b0;
+        for (int p = 0; p < K; p++) begin
+          kept_by_port[i] |= share_i.slot[i].port[p] & ~joined[p]
+                           & ((share_accept_i[p] & share_i.slot[i].rank) != '0);
+          full_by_port[i] |= share_i.slot[i].port[p] & ~joined[p] & share_full_i[p];
+          for (int q = 0; q < K; q++) begin
+            for (int m = 0; m < Sets; m++) begin
+              kept_by_port[i] |= share_i.slot[i].port[p] & picked[p][q][m]
+                  & ((share_accept_i[q] & (share_i.slot[i].rank << set_offset[q][m])) != '0);
+              full_by_port[i] |= share_i.slot[i].port[p] & picked[p][q][m] & share_full_i[q];
+            end
+          end
+        end
+      end
+    end
+
+    a_declines_by_port :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      declined_buffer_o == (share_made_i & ~kept_by_port)
+      && declined_full_o == (declined_buffer_o & full_by_port))
+    else $error("declines differ from the answers read port by port");
+`endif
 
     for (genvar p = 0; p < K; p++) begin : gen_share_port
       a_share_not_p0 :
