@@ -129,7 +129,8 @@ module rmr_free_list
 
   // STATE
   logic [Rows-1:0][W-1:0][PregBits-1:0] list_q;  // row, bank
-  logic [W-1:0][PregBits-1:0] window_q;
+  logic [2*W-1:0][PregBits-1:0] window_base_q;  // window sources past the base pops
+  logic [CountBits-1:0] window_skip_q;  // extra pops not yet shifted out
   logic [CountBits-1:0] window_count_q;
   bank_rows_t read_row_q;  // past the window
   logic refill_q;  // window emptied by a jump
@@ -146,7 +147,9 @@ module rmr_free_list
   logic [W-1:0][PregBits-1:0] read_preg;  // list order
   logic [2*W-1:0][PregBits-1:0] window_source;
   logic [W:0][CountBits-1:0] count_after_pops;
-  logic [W-1:0][PregBits-1:0] window_next;
+  logic [W-1:0][PregBits-1:0] window_q;
+  logic [2*W-1:0][PregBits-1:0] window_base_next;
+  logic [CountBits-1:0] window_skip_next;
   logic [CountBits-1:0] window_count_next;
   bank_rows_t read_row;
   bank_rows_t read_row_up;
@@ -210,6 +213,19 @@ module rmr_free_list
       if (head_q.bank == BankBits'(h)) begin
         for (int unsigned k = 0; k < W; k++) begin
           read_preg[k] = read_preg[k] | bank_read[bank_after(h, k)];
+        end
+      end
+    end
+  end
+
+  // WINDOW
+  // A count past W shifts in nothing, as before the pops were known to stay within the window.
+  always_comb begin
+    window_q = '0;
+    for (int unsigned d = 0; d <= W; d++) begin
+      if (window_skip_q == CountBits'(d)) begin
+        for (int unsigned k = 0; k < W; k++) begin
+          window_q[k] = window_q[k] | window_base_q[k+d];
         end
       end
     end
@@ -301,21 +317,16 @@ module rmr_free_list
     end
   end
 
-  logic [        W-1:0][PregBits-1:0] window_popped;
   logic [CountBits-1:0]               window_count_popped;
   logic [        W-1:0]               row_advance_taken;
   ptr_t                               head_taken;
 
   always_comb begin
-    window_popped       = '0;
     window_count_popped = '0;
     row_advance_taken   = '0;
     head_taken          = '0;
     for (int unsigned d = 0; d <= W; d++) begin
       if (extra_select[d]) begin
-        for (int unsigned k = 0; k < W; k++) begin
-          window_popped[k] = window_popped[k] | window_shifted[k+d];
-        end
         window_count_popped = window_count_popped | count_popped[d];
         row_advance_taken   = row_advance_taken | row_advance_popped[d];
         head_taken          = head_taken | head_popped[d];
@@ -323,10 +334,13 @@ module rmr_free_list
     end
   end
 
+  // The extra pops come too late to shift the window in the cycle they are taken, so the sources
+  // past the base pops are registered with the extra count, and the next cycle shifts them.
   always_comb begin
-    for (int unsigned k = 0; k < W; k++) begin
-      window_next[k] = pop_i ? window_popped[k] : window_source[k];
+    for (int unsigned m = 0; m < 2 * W; m++) begin
+      window_base_next[m] = pop_i ? window_shifted[m] : window_source[m];
     end
+    window_skip_next  = pop_i ? pop_extra_i : '0;
     window_count_next = pop_i ? window_count_popped : count_after_pops[0];
     row_advance_next  = pop_i ? row_advance_taken : row_advance[0];
     if (head_jump) begin
@@ -391,15 +405,25 @@ module rmr_free_list
   // SNAPSHOT HEADS
   // Each snapshot is clocked only when it captures, so its flops need no
   // select. Recovery never restores an id before capturing it. The snapshot
-  // pop count can come late, and it only selects among the head offsets.
+  // pop count comes late, and its bits select among the head offsets in a
+  // tree, from bit 0, which settles first. A count past W selects nothing.
+  localparam int unsigned PopCounts = 1 << CountBits;
+
+  ptr_t [PopCounts-1:0] snap_tree;
+
   always_comb begin
-    snap_head_d = '0;
+    snap_tree = '0;
     for (int unsigned p = 0; p <= W; p++) begin
-      if (snap_pops_i == CountBits'(p)) begin
-        snap_head_d = snap_head_d | head_offset[p];
+      snap_tree[p] = head_offset[p];
+    end
+    for (int unsigned b = 0; b < CountBits; b++) begin
+      for (int unsigned j = 0; j < (PopCounts >> (b + 1)); j++) begin
+        snap_tree[j] = snap_pops_i[b] ? snap_tree[2*j+1] : snap_tree[2*j];
       end
     end
   end
+
+  assign snap_head_d = snap_tree[0];
 
   for (genvar s = 0; s < Cfg.Snapshots; s++) begin : g_snap
     logic snap_clk;
@@ -487,12 +511,12 @@ module rmr_free_list
     end
   end
 
-  for (genvar k = 0; k < W; k++) begin : g_window
+  for (genvar m = 0; m < 2 * W; m++) begin : g_window
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        window_q[k] <= (k < WindowInit) ? PregBits'(FirstFree + k) : '0;
+        window_base_q[m] <= (m < WindowInit) ? PregBits'(FirstFree + m) : '0;
       end else begin
-        window_q[k] <= window_next[k];
+        window_base_q[m] <= window_base_next[m];
       end
     end
   end
@@ -500,6 +524,7 @@ module rmr_free_list
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_count_q <= CountBits'(WindowInit);
+      window_skip_q  <= '0;
       read_row_q     <= bank_rows(ReadInit.row, ReadInit.bank);
       refill_q       <= 1'b0;
       head_q         <= '0;
@@ -507,6 +532,7 @@ module rmr_free_list
       committed_q    <= '0;
     end else begin
       window_count_q <= window_count_next;
+      window_skip_q  <= window_skip_next;
       read_row_q     <= read_row_next;
       refill_q       <= head_jump;
       head_q         <= head_next;
@@ -617,5 +643,39 @@ module rmr_free_list
         window_count_q <= CountBits'(k)
         || window_q[k] == list_q[head_offset[k].row][head_offset[k].bank]);
   end
+
+`ifndef SYNTHESIS
+  // The window as the late pops would have shifted it in the cycle they were taken, which the
+  // window taken from the sources and the extra count must equal.
+  logic [W-1:0][PregBits-1:0] window_direct_q;
+  logic [W-1:0][PregBits-1:0] window_direct_next;
+
+  always_comb begin
+    for (int unsigned k = 0; k < W; k++) begin
+      window_direct_next[k] = window_source[k];
+      if (pop_i) begin
+        window_direct_next[k] = '0;
+        for (int unsigned d = 0; d <= W; d++) begin
+          if (pop_extra_i == CountBits'(d)) begin
+            window_direct_next[k] = window_shifted[k+d];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < W; k++) begin
+        window_direct_q[k] <= (k < WindowInit) ? PregBits'(FirstFree + k) : '0;
+      end
+    end else begin
+      window_direct_q <= window_direct_next;
+    end
+  end
+
+  window_shift_deferred :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_q == window_direct_q);
+`endif
 
 endmodule
