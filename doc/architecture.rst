@@ -151,16 +151,20 @@ and one write a cycle. The integer list has 228 positions (38 rows) for its
 head and tail, says when a list is full. Every pointer is a wrap bit, a row
 and a bank, and wraps by compare and subtract.
 
-R2 never reads the banks. It uses a window of six flops, which holds the
-registers at the head. Each bank reads, at a registered row, the one
-position it holds among the six past the window, and a rotation by the
-head's bank puts the reads in list order. The next window is taken from the
-window and the reads by the pop count. The pop count is registered in R2
-and the pop itself comes late, so both next states are formed and the pop
-selects between them last. Only positions below the free count at the
-start of the cycle are valid, so a register released at the end of cycle t
-is in the window from t + 2. A head restore, return or copy empties the
-window, and the next cycle reads from the new head.
+R2 never reads the banks. It uses a window of six registers at the head.
+Each bank reads, at a registered row, the one position it holds among the
+six past the window, and a rotation by the head's bank puts the reads in
+list order. The pops of a group are a base count, registered in R2, and
+the declined shares, which come late in the cycle. The window and the reads
+are shifted by the base count into twelve source flops, and the extra count
+is registered beside them. The window is taken from these flops by the
+registered count at the start of the next cycle, so the late count steers
+only the head, the window count and the bank rows, whose next values are
+formed for every extra count ahead. The pop itself also comes late, and
+selects between the popped and held values last. Only positions below the
+free count at the start of the cycle are valid, so a register released at
+the end of cycle t is in the window from t + 2. A head restore, return or
+copy empties the window, and the next cycle reads from the new head.
 
 Releases are packed in lane order from the tail, one to a bank, so each bank
 takes at most one write a cycle. The committed head advances by the
@@ -237,8 +241,11 @@ count. A port that matches an entry gets the ranks up to the entry's
 headroom, which is the complement of ``referenced`` because the limit is
 all ones. A port that matches none and is not joined needs a new entry.
 New registers are ranked in port order, and the k-th takes the k-th entry
-free at the start of the cycle. Its answer holds every rank up to the
-limit, or none when no entry is free at its rank, in which case the port's
+free at the start of the cycle. The rank is not counted after the match.
+Each port tests every set of lower ports for all holding new registers and
+reads the count of free entries, a thermometer of registered bits, at the
+size of such a set. The answer of a new register holds every rank up to
+the limit, or none when no entry is free at its rank, in which case the port's
 full bit is raised. The order of the free entries comes from the
 registered valid and zombie bits alone. Each answer is formed per entry
 from registered counters, so the match only steers an AND-OR and the
