@@ -38,7 +38,8 @@ Checks not built or outside CI
   ``map_read_fp``). It is killed by ``bypass_pairs.default.s1``, which it
   now names, in place of its first test on the plain build. M03 and M31
   were proved equal and M06 found different on that build again, and the
-  default and bypass builds were not run again for these rows.
+  default and bypass builds were not run again for these rows. M31 has
+  since left the table with the window registers it mutated.
 - ``make formal`` runs the three costliest proofs outside CI, in 34 minutes
   on three jobs on a loaded machine on the RTL of release 1.1, most of it in
   ``shared_counts_fp``. CI runs ``make
