@@ -239,14 +239,15 @@ Each port is compared with every entry. The buffer answers each port with
 a thermometer of the ranks that would be accepted, whatever the port's
 count. A port that matches an entry gets the ranks up to the entry's
 headroom, which is the complement of ``referenced`` because the limit is
-all ones. A port that matches none and is not joined needs a new entry.
-New registers are ranked in port order, and the k-th takes the k-th entry
-free at the start of the cycle. The rank is not counted after the match.
-Each port tests every set of lower ports for all holding new registers and
-reads the count of free entries, a thermometer of registered bits, at the
-size of such a set. The answer of a new register holds every rank up to
-the limit, or none when no entry is free at its rank, in which case the port's
-full bit is raised. The order of the free entries comes from the
+all ones. A port that offers a share, matches no entry and is not joined
+needs a new entry. New registers are ranked in port order, and the k-th
+takes the k-th entry free at the start of the cycle. The rank is not
+counted after the match. Each port tests every set of lower ports for all
+holding new registers, and its new register fits when, for every such
+set, more entries are free than the set holds. The count of free entries
+is a thermometer of registered bits. The answer of a new register holds
+every rank up to the limit, or none when it does not fit, in which case
+the port's full bit is raised. The order of the free entries comes from the
 registered valid and zombie bits alone. Each answer is formed per entry
 from registered counters, so the match only steers an AND-OR and the
 count stays off it. The pipeline reads the answer at the ranks it offers
@@ -551,14 +552,14 @@ in R1 from R2's registered state alone. A store's data or a destination is
 p0 only through a zero idiom, a move eliminated onto p0, a bypass of p0 or
 a p0 read from the map (x0 included) or from the last group, and no share
 names p0, so no decline changes it. An assertion compares this test with
-the registers of every group that completes. Any other row is read from the rename log in R1, whole,
-and registered. R1 drops the bypass when the slot has the wrong kind or
-class, or is no longer in flight as seen in R1. R2 makes the flight test
-again in each cycle it holds the group, for every bypass from an earlier
-group, a bypass of p0 included. The test is made a cycle ahead,
-on the next commit position, rows in flight and row lengths of the rename
-log, and registered, so the offers leave flops. An assertion compares it
-with the test on the state of the cycle.
+the registers of every group that completes. Any other row is read from
+the rename log in R1, whole, and registered. R1 drops the bypass when the
+slot has the wrong kind or class, or is no longer in flight as seen in R1.
+R2 makes the flight test again in each cycle it holds the group, for every
+bypass from an earlier group, a bypass of p0 included. The test is made a
+cycle ahead, on the next commit position, rows in flight and row lengths
+of the rename log, and registered, so the offers leave flops. An assertion
+compares it with the test on the state of the cycle.
 
 The rename log keeps, for each row, the provider, its confidence, the
 distance, and a mismatch mark that is set on the first group after a bypass
@@ -740,7 +741,7 @@ lower bounds.
        age sweeps, hashes and write selects
      - 147
      - 147
-     - 156
+     - 154
      - 100
    * - Sharing buffer
      - 32 entries and their counters and bypass bits, 12 snapshots of
@@ -748,7 +749,7 @@ lower bounds.
        retire lanes, trim and zombie release
      - 2,921
      - 2,520
-     - 2,827
+     - 2,821
      - 1,100
    * - Rename log
      - a wide-memory bit per slot, lookup fields and share flag per row,
@@ -756,7 +757,7 @@ lower bounds.
        memory-kind read port
      - 872
      - 860
-     - 904
+     - 885
      - 330
    * - Rename pipeline
      - bypass in R1 and R2, move chains, root ports in R1 and R2, the late
@@ -764,7 +765,7 @@ lower bounds.
        skid buffer
      - 911
      - 770 or more
-     - 1,002
+     - 1,035
      - 300
    * - Commit map
      - the choice of load and store at acceptance, and their slots,
@@ -772,19 +773,19 @@ lower bounds.
        sequence row held through C1, C2 and the request register
      - 260
      - 258
-     - 165
+     - 162
      - 70
    * - Map table
      - nothing beyond the plain build
      - 252
      - 31
-     - -12
+     - 23
      - 30
    * - Recovery
      - the exception share walk and the walk's grouping by register
      - 59
      - 59 or more
-     - 109
+     - 130
      - 18
 
 With 194 µm² in units without a budget (mostly the free lists' late pop
@@ -802,11 +803,11 @@ committed counters and the trim that only commits drive, about 895 µm²
 Four root ports take 288 µm² more than two, and the walk's use of them
 111 µm².
 
-As built, the features add 6,090 µm² (with 227 µm² in units without a
-budget), and the default build is 19,395 µm², 1.458 times the plain build's
-13,306 µm² (``make synth``). The six retire lanes of the buffer, which a
+As built, the features add 6,155 µm² (with 235 µm² in units without a
+budget), and the default build is 19,515 µm², 1.461 times the plain build's
+13,360 µm² (``make synth``). The six retire lanes of the buffer, which a
 trim of every committed sharer needs, take about 235 µm² of that. Against
-the Before figures the RTL saves 271 µm² on the parts with a budget, where
+the Before figures the RTL saves 213 µm² on the parts with a budget, where
 the estimate promised about 780. The ports that join on one register, the
 snapshot and bypass rank masks, the port register selects and the walk's
 grouping cost more than the estimate allowed, the predictor's age sweep and
@@ -887,7 +888,13 @@ grouping, and the next row is made early for it:
 
 - Every snapshot is tested against a point in the cycle the point is
   accepted, and the restore cycle picks the nearest snapshot from these
-  registered tests.
+  registered tests. A snapshot captured in that same cycle is tested from
+  its capture inputs, and the free of squashed snapshots uses the same
+  tests.
+- The port registers of the row read ahead are loaded in every cycle, but
+  a port is valid only in a walk or share-walk cycle, by the state of that
+  cycle. A recovery accepted in the cycle before therefore drops them, and
+  the row is read and grouped again for the walk that follows.
 - Each row of the exception share walk is found a cycle ahead. The first
   one is found in every cycle before the copy, from the tail that the log
   will hold after that cycle's cut. Only a group that takes a row in the

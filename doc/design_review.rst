@@ -39,7 +39,15 @@ while an older sharer commits. A load bypassed from a p0 value past the
 share ports (PZ-1) was fixed by testing in R1 whether the group ahead holds
 p0 and by selecting R1's numbers and counts by the bypass decision, and
 that change was reviewed the same way from the requirements, the interface
-specification and the architecture note (PZ-2 to PZ-5). The review found
+specification and the architecture note (PZ-2 to PZ-5). The timing
+restructures of the same release, which ground the walk's rows and test
+the snapshots a cycle ahead, shift the free-list windows by the late pops
+in the next cycle and rank new registers in the buffer from sets of lower
+ports, keep every cycle at the ports. They were reviewed the same way from
+the interface specification and the architecture note (TR rows), and
+fifteen cases were worked through them, among them a retarget in the last
+walk cycle, an exception as the row tail wraps, a head restore right after
+a pop with declines and four new registers with three entries free. The review found
 no fault in the block's rules and worked eleven cases through them, among
 them a p0 bypass from a load itself bypassed to p0, a p0 bypass whose
 producer leaves flight while its group waits in R2, and six roots around
@@ -756,3 +764,39 @@ built in this release names the test that the test plan holds for it.
      - ``bypass_p0_one_port_behind_move``,
        ``bypass_p0_one_port_read_next_group`` and
        ``bypass_register_one_port_behind_move``
+   * - TR-1
+     - A bypass port whose producer leaves flight offers nothing and
+       matches no entry. The architecture called any port that matches
+       none and is not joined a new register, so a higher port with one
+       entry short would read as full.
+     - documentation
+     - The text names a port that offers a share. The buffer already
+       counts only offering ports, and an assertion compares the rank from
+       sets of lower ports with the counted rank.
+     - sharing buffer testbench; ``a_new_rank``
+   * - TR-2
+     - An exception or a retarget accepted in a walk cycle, with the next
+       row's port registers loaded at its end. The text did not say that
+       such registers are dropped, so the next row could be subtracted
+       twice.
+     - documentation
+     - The text states that a port is valid only in a walk or share-walk
+       cycle, by the state of that cycle, so a recovery accepted in the
+       cycle before drops it.
+     - ``dr5_exception_in_walk``, ``pr1_exception_in_walk``,
+       ``pr1_retarget_in_walk``, the recovery testbench; logs of 144 tests
+       equal to those of the release before
+   * - TR-3
+     - A snapshot captured in the cycle a recovery point is accepted. The
+       text did not say how it is tested against that point, which the free
+       of squashed snapshots reads.
+     - documentation
+     - The text states that it is tested from its capture inputs and that
+       the free uses the same tests.
+     - recovery testbench; ``snapshots_sort``, ``snapshots_dkernel``
+   * - TR-4
+     - The fit of a new register was not said to hold over every set of
+       lower ports that hold new registers.
+     - documentation
+     - The text states the rule over every such set.
+     - none needed

@@ -92,42 +92,56 @@ Targets missed
   trim. A decline costs no cycle, so the rename rate is not affected:
   ``throughput_move_loop`` renames 6.000 µops a cycle with 1,474 moves
   eliminated, in both builds with move elimination.
-- Area ratio. The default build (move elimination and bypass) is 1.458
-  times the plain build in ``make synth`` of release 1.1 (19,395 against
-  13,306 µm²), against at most 1.2. The commit side's six retire lanes
+- Area ratio. The default build (move elimination and bypass) is 1.461
+  times the plain build in ``make synth`` of release 1.2 (19,515 against
+  13,360 µm²), against at most 1.2. The commit side's six retire lanes
   take about 235 µm² of the sharing buffer. Two rounds of area work were
   made, the second of which replaced the rename-side slot ports of the sharing buffer by root ports
   and removed the pre-decline and the hints. The architecture's area
   budget splits the 2,660 µm² that the target allows by part, and every
   part but the RAM macros and the map table is over its budget. Against the
-  plain build the default build adds the sharing buffer (2,827 against
-  1,100 µm²), the predictor's logic (156 against 100), the rename log (904
+  plain build the default build adds the sharing buffer (2,821 against
+  1,100 µm²), the predictor's logic (154 against 100), the rename log (885
   against 330), the pipeline's bypass, share port, chain and decline logic
-  (1,002 against 300), the commit map's training request (165 against 70),
-  the map table (-12 against 30), recovery with the walk's grouping by
-  register (109 against 18) and the free lists' late pop select and decode
-  (218 against none). Of the buffer synthesized alone in release 1.0, the
-  snapshots took about 895 µm² and the six commit lanes with the counters
-  and trim they drive about 895 µm², which leaves no room for the
-  1,100 µm² budget however the rename side is built. The log's remaining
-  cost is mostly storage that the features
+  (1,035 against 300), the commit map's training request (162 against 70),
+  the map table (23 against 30), recovery with the walk's grouping by
+  register (130 against 18) and the free lists' late pop select, deferred
+  window shift and decode (233 against none). Of the buffer synthesized
+  alone in release 1.0, the snapshots took about 895 µm² and the six
+  commit lanes with the counters and trim they drive about 895 µm², which
+  leaves no room for the 1,100 µm² budget however the rename side is
+  built. The log's remaining cost is mostly storage that the features
   read: 252 wide-memory bits, 42 rows of 14 lookup bits and 42 row share
   flags, with their write enables and read selects. The commit map's is
   mostly the six slots' PC and address fields held through C1 and the two
   request registers, which keep training in the cycle after C2.
-- Timing of the default build. ``make synth`` of release 1.1 gives
-  -167.1 ps at the slow corner, on a path of 63 cells from the walk's entry
-  register in the rename log into R2's bypass state, which no stage group
-  names. Four stage groups miss as well: ``recovery_walk`` -124.7 ps,
-  ``r2``, ``r2_assign`` and ``r2_free_lists`` -40.6, ``r2_map`` -26.8 and
-  ``r1`` -3.8. The others meet: ``r2_log`` +13.2, ``r1_map_read`` +108.6,
-  ``c2`` +119.9, ``r1_forward`` +145.4, ``r2_dispatch`` +186.0. None of
-  the failing paths passes through the sharing buffer's retire lanes. The
-  synthesis estimate with wires, clock tree and port buffers gives
-  +6.2 ps. Synthesis of RTL that differed in small ways, or in no
-  logic of the path, gave a worst slack between -44.8 and -315.0 ps on the
-  earlier releases. After the timing rounds of those releases the target
-  is still missed. Layout meets 400 MHz (``make pnr``, README).
+- Timing of the default build. ``make synth`` of release 1.2 gives
+  -90.8 ps at the slow corner, on a path of 44 cells from R1's register
+  through the bypass decision into R2's move state, which no stage group
+  names. Two stage groups miss as well: ``r1`` -41.2 ps, and ``r2``,
+  ``r2_assign`` and ``r2_free_lists`` -38.5 ps (into the FP free list's
+  bank rows). The others meet: ``r2_log`` +22.1, ``r2_map`` +27.6,
+  ``r1_forward`` +79.1, ``recovery_intake`` +126.6, ``r1_map_read``
+  +149.3, ``c2`` +176.6, ``r2_dispatch`` +241.5, ``recovery_walk``
+  +449.8. Release 1.0 gave -68.7 ps with every stage group met, and
+  release 1.1 -167.1 ps. The synthesis estimate with wires, clock tree and
+  port buffers gives +3.1 ps. Synthesis sizes the logic against that
+  estimate and trades every picosecond it leaves for area, so the slacks
+  before repair follow the draw of the gates as much as the depth of the
+  logic. Drawn again (``make synth SYN_SEED=1``, ``2`` and ``3``), the
+  worst slack of release 1.2 is -125, -178 and -82 ps, with ``r1`` at -24,
+  +50 and -20 and ``r2`` at -102, -114 and -6; that of release 1.1 is
+  -101, -190 and -154 ps, and that of release 1.0 -106, -6 and -119 ps.
+  This release removed the path from R2's assignment into R1's bypass
+  flags, took the bypass decision off R1's numbers, cuts and counts, sent
+  the walk's unshare ports from registers (``recovery_walk`` from -124.7
+  to +449.8 ps and +358 to +415 ps in the other draws), and took the count
+  after the buffer's match and the late shift of the free-list windows off
+  the R2 paths (over the four draws ``r2`` -65 ps on average, against
+  -132 ps without that change). The worst paths left run through R1's move
+  chains and root numbering, and from R2's declines through the
+  assignment into registers that fan out to every row of the rename log
+  and the map snapshots. Layout meets 400 MHz (``make pnr``, README).
 - ``bypass_recovery_store_reload`` dispatches 2,442 bypassed loads and
   recovers 35 mismatch flushes, against 2,533 and 37 on the release before
   the root ports (``make test``). The run injects random mispredicts and
