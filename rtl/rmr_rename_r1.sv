@@ -804,7 +804,7 @@ module rmr_rename_r1
 
     a_data_pointer :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (predicted_i >> (i + 1)) != '0
+      (32'(predicted_i) >> (i + 1)) != 0
       |-> data_link[i] == final_link[i][1] && data_last[i] == final_last[i][1]
           && data_slot[i] == final_slot[i][1])
     else $error("rs2 pointer of slot %0d below the load depends on the bypass", i);
