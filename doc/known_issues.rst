@@ -40,10 +40,10 @@ Checks not built or outside CI
   were proved equal and M06 found different on that build again, and the
   default and bypass builds were not run again for these rows. M31 has
   since left the table with the window registers it mutated.
-- ``make formal`` runs the three costliest proofs outside CI, in 34 minutes
-  on three jobs on a loaded machine on the RTL of release 1.1, most of it in
-  ``shared_counts_fp``. CI runs ``make
-  formal-ci``, the cover run and the other proofs (see the README).
+- ``make formal`` runs the three costliest proofs outside CI, in 32
+  minutes on three jobs on a loaded machine on the RTL of release 1.2, most
+  of it in ``shared_counts_fp``. CI runs ``make formal-ci``, the cover run
+  and the other proofs (see the README).
 - ``make coverage`` measures the default and plain builds only. Left
   unreached are the arm of the free list's pointer distance for two
   pointers on the same lap in both builds, and in the default build one
@@ -52,11 +52,15 @@ Checks not built or outside CI
   buffer the clip of a count past the counter limit and the arm of a
   feature test that the default build never takes. Verilator counts the
   lines of ``log_mem`` as never run although the line that calls it runs
-  in every cycle, and the memory-kind branches were not looked into.
-- The plain build's coverage figure rests on 23 listed exclusions, most of
-  them logic of the features that build leaves out, the share ports whole
-  among them. Without them it is 95.3% of lines and 86.1% of branches
-  (``make coverage``).
+  in every cycle, and the memory-kind branches were not looked into. Also
+  unreached in the default build is the arm of R1's rs2 pointers for a
+  store whose data chain passes a move cut at the share ports, which the
+  bypass reads: no test renames a store behind a fifth root's move in its
+  own group.
+- The plain build's coverage figure rests on 31 listed exclusions, most of
+  them logic of the features that build leaves out, the share ports and
+  the exception share walk's row search among them. Without them it is
+  88.5% of lines and 81.2% of branches (``make coverage``).
 - The planted fault P10 (a zombie released again and again) is no longer
   caught by its first run, ``bypass_recovery_store_reload``, which makes no
   zombie since the sharing datapath changed. Of the harness runs, only

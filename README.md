@@ -101,11 +101,11 @@ target is also listed, with its reason, in `doc/known_issues.rst`.
 | Core area and utilization after layout | | 39,008.2 µm², 54.8% (149,577 cells) | `make pnr` |
 | Snapshot clock gates in layout | timed | 48 gates, enable setup +556.4 ps at the slow corner, hold +212.8 ps at the fast corner, clock tree built through them | `make pnr` |
 | Register invariants on the formal build (two wide, two ROB rows, two-bit counters, one share port, both features, predictor lookups free) | proved, each proof with its depth | all nine tasks pass (table below): eight proofs bounded from reset (bmc) to depth 11 or 12 and the `reach` cover run to 13; every feature case (counter saturation, a full buffer, bypass and its mismatch flush, trim, zombie release, a restore after a trim, the drains, a drain that keeps a shared register) is first reached by step 10, within every proof; no proof by induction | `make formal-ci`, `make formal` |
-| Line and branch coverage, default build | at least 90% of each | 99.8% of lines (2,394 of 2,400), 98.0% of branches (643 of 656); 99.5% and 96.7% without the listed exclusions | `make coverage` |
-| Line and branch coverage, plain build | at least 90% of each | 99.9% of lines (1,263 of 1,264), 99.7% of branches (334 of 335); 95.3% and 86.1% without the listed exclusions | `make coverage` |
+| Line and branch coverage, default build | at least 90% of each | 99.6% of lines (2,581 of 2,591), 98.0% of branches (700 of 714); 99.4% and 97.0% without the listed exclusions | `make coverage` |
+| Line and branch coverage, plain build | at least 90% of each | 99.9% of lines (1,332 of 1,333), 99.7% of branches (355 of 356); 88.5% and 81.2% without the listed exclusions | `make coverage` |
 | Mutants killed by their tests | every row, at most two waived | 57 of 61 killed on the RTL of release 1.2 (`make mutants`, 9 min 31 s on three jobs); M61, M62 and M71 name the tests that kill them since their first ones missed them, and M63 the directed test written for it; M03 and M45 proved equal to the design in every build on earlier RTL, whose decoder and commit map are unchanged since; M28, no longer equal once bypass reads its field, killed by `bypass_pairs.default.s1`; M37 and M67 waived; M31, M48 and M66 left the table with the lines they mutated |
 | Routed and synthesized netlists equal to the RTL, RAM macros at their pins | proved | both proved equal on the RTL of release 1.2 | `make pnr`, `make equiv` |
-| Planted faults caught by the harness | every row | 10 of 10 on the RTL of release 1.1 (P01 to P10; P08 by the reference model only; P10 by `zombie_squash_reload`, since its first run no longer makes zombies) | `make planted` |
+| Planted faults caught by the harness | every row | 10 of 10 on the RTL of release 1.2 (P01 to P10; P08 by the reference model only; P10 by `zombie_squash_reload`, since its first run no longer makes zombies) | `make planted` |
 
 The moves of `moves.S` and `move_calls.c` that were not eliminated, by
 cause, as the harness counts them from the events and the status port
@@ -141,24 +141,24 @@ that gave way to a store in the same bank of the store distance table, 42
 requests in the reset sweep, 18 writes lost to the age sweep's clears and
 none to the first lookup after a mismatch.
 
-The proofs of the register invariants on the RTL of release 1.1, each
+The proofs of the register invariants on the RTL of release 1.2, each
 bounded from reset on the formal build (two wide, two ROB rows, two-bit
-counters, one share port), with the wall time of each task in a run of
-its make target on three jobs. `make formal` took 34 min on a loaded
-machine, and `make formal-ci` 5 min 28 s on its own and 16 min 21 s in
-the CI run below, beside the other lanes.
+counters, one share port), with the solver time of each task as its make
+target reports it, on three jobs. `make formal` took 32 min 15 s beside the
+layout and the mutant runs, and `make formal-ci` 9 min 47 s in the CI run
+below, beside the other lanes.
 
 | Task | Kind | Depth | Target | Result | Time |
 |---|---|---|---|---|---|
-| `free_or_mapped_int` | bmc | 11 | `make formal-ci` | pass | 3:47 |
-| `free_or_mapped_fp_high` | bmc | 11 | `make formal-ci` | pass | 3:21 |
-| `alloc_unmapped` | bmc | 11 | `make formal-ci` | pass | 1:43 |
-| `drain_lists` | bmc | 11 | `make formal-ci` | pass | 0:18 |
-| `drain_buffer` | bmc | 12 | `make formal-ci` | pass | 3:31 |
-| `reach` | cover | 13 | `make formal-ci` | every cover reached, the features by step 10 | 0:25 |
-| `free_or_mapped_fp_low` | bmc | 11 | `make formal` | pass | 14:56 |
-| `shared_counts_int` | bmc | 11 | `make formal` | pass | 9:47 |
-| `shared_counts_fp` | bmc | 11 | `make formal` | pass | 33:59 |
+| `free_or_mapped_int` | bmc | 11 | `make formal-ci` | pass | 8:09 |
+| `free_or_mapped_fp_high` | bmc | 11 | `make formal-ci` | pass | 6:59 |
+| `alloc_unmapped` | bmc | 11 | `make formal-ci` | pass | 3:10 |
+| `drain_lists` | bmc | 11 | `make formal-ci` | pass | 0:20 |
+| `drain_buffer` | bmc | 12 | `make formal-ci` | pass | 6:00 |
+| `reach` | cover | 13 | `make formal-ci` | every cover reached, the features by step 10 | 0:46 |
+| `free_or_mapped_fp_low` | bmc | 11 | `make formal` | pass | 12:53 |
+| `shared_counts_int` | bmc | 11 | `make formal` | pass | 6:40 |
+| `shared_counts_fp` | bmc | 11 | `make formal` | pass | 32:05 |
 
 ## Use
 
@@ -214,11 +214,11 @@ the cores:
 runs the rest. Each check writes its own log, and a lane's logs are
 printed when the lane ends. The run closes with a table of the checks and their times and a line
 `checks: N passed, N failed`, and it fails when any check fails or runs
-past 90 minutes. On a clean clone of release 1.1 with an empty HOME it
-passed all seven checks (the programs and the six) in 20 min 48 s of wall
-clock on eight cores: test 16 min 22 s (304 of 309 pass, the 5 others
-listed), coverage 20 min 45 s, formal-ci 16 min 21 s, mutants 18 min 32 s
-(59 rows killed) and lint 2 min 56 s.
+past 90 minutes. On a clean clone of release 1.2 with an empty HOME it
+passed all seven checks (the programs and the six) in 14 min 2 s of wall
+clock on eight cores: test 11 min 0 s (312 of 317 pass, the 5 others
+listed), coverage 14 min 0 s, formal-ci 9 min 47 s, mutants 11 min 50 s
+(57 rows killed) and lint 2 min 41 s.
 
 ## Layout
 
