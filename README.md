@@ -75,8 +75,13 @@ point.
 
 ## Measured results
 
-Figures of release 1.2, each measured on its RTL, with the make target that measured it. A missed
-target is also listed, with its reason, in `doc/known_issues.rst`.
+Figures of release 1.2, each measured on its RTL, with the make target
+that measured it. A missed target is also listed, with its reason, in
+`doc/known_issues.rst`. `make pnr`, `make gates`, `make formal`, `make
+mutants` and `make planted` ran on the RTL before a last change to the
+expression of one assertion in R1, which leaves the synthesized netlist
+the same byte for byte; `make synth`, `make equiv`, `make test`, `make
+coverage`, `make formal-ci` and `make mutants-ci` ran on the final RTL.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
