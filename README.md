@@ -77,11 +77,12 @@ point.
 
 Figures of release 1.2, each measured on its RTL, with the make target
 that measured it. A missed target is also listed, with its reason, in
-`doc/known_issues.rst`. `make pnr`, `make gates`, `make formal`, `make
-mutants` and `make planted` ran on the RTL before a last change to the
-expression of one assertion in R1, which leaves the synthesized netlist
-the same byte for byte; `make synth`, `make equiv`, `make test`, `make
-coverage`, `make formal-ci` and `make mutants-ci` ran on the final RTL.
+`doc/known_issues.rst`. `make synth`, `make pnr`, `make gates`, `make
+formal`, `make mutants` and `make planted` ran on the RTL before a last
+change to the expression of one assertion in R1. The synthesis of the
+default build was run again on the final RTL and gave the same netlist
+byte for byte, and `make equiv`, `make test`, `make coverage`, `make
+formal-ci` and `make mutants-ci` ran on the final RTL.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
