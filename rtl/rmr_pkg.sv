@@ -186,6 +186,29 @@ package rmr_pkg;
     return cfg.SeqRowBits + rmr_slot_bits(cfg);
   endfunction
 
+  // SORT OF A FEW BITS
+  // Odd-even transposition sort of the low width bits, ones first, so bit k
+  // of the result is set when more than k of them are. It counts late bits
+  // as a thermometer in fewer levels than an adder and its decode.
+  localparam int unsigned RmrSortBits = 32;
+
+  function automatic logic [RmrSortBits-1:0] rmr_sort_ones(logic [RmrSortBits-1:0] bits,
+                                                             int unsigned width);
+    logic [RmrSortBits-1:0] sorted;
+    logic high;
+    logic low;
+    sorted = bits;
+    for (int step = 0; step < int'(width); step++) begin
+      for (int k = step % 2; k + 1 < int'(width); k += 2) begin
+        high = sorted[k] | sorted[k+1];
+        low = sorted[k] & sorted[k+1];
+        sorted[k] = high;
+        sorted[k+1] = low;
+      end
+    end
+    return sorted;
+  endfunction
+
   // SHARED ENCODINGS
   typedef enum logic [2:0] {
     RmrMemNone       = 3'd0,
