@@ -18,12 +18,12 @@ module rmr_free_list
     output logic [        W-1:0][PregBits-1:0] window_o,
     output logic [CountBits-1:0]               window_count_o,
     input  logic [CountBits-1:0]               pop_count_i,     // registers the group would take
-    input  logic [CountBits-1:0]               pop_extra_i,     // late: taken by declined shares
+    input  logic [        W-1:0]               pop_extra_i,     // late thermometer: taken by declined shares
     input  logic                               pop_i,           // late: the group takes them
 
     input logic                 snap_capture_i,
     input logic [ SnapBits-1:0] snap_id_i,
-    input logic [CountBits-1:0] snap_pops_i,
+    input logic [        W-1:0] snap_pops_i,  // late thermometer
     input logic                 restore_i,
     input logic [ SnapBits-1:0] restore_id_i,
     input logic [CountBits-1:0] return_count_i,
@@ -95,6 +95,24 @@ module rmr_free_list
     return span_t'(row) * span_t'(W) + span_t'(bank);
   endfunction
 
+  // The window and the bank reads compare the free count only with counts up to 2W, so they read
+  // it clipped at 2W + 1. The clipped count comes from the row and bank differences, which is
+  // shallower than the full distance with its products of the rows.
+  localparam int unsigned Near = 2 * W + 1;
+  localparam int unsigned NearBits = rmr_bits(Near + 1);
+
+  typedef logic [NearBits-1:0] near_t;
+
+  function automatic near_t near_dist(ptr_t from, ptr_t to);
+    logic [RowBits:0] rows_apart;
+    int               near;
+    rows_apart = (from.wrap == to.wrap) ? (RowBits + 1)'(to.row) - (RowBits + 1)'(from.row)
+                                        : (RowBits + 1)'(to.row) + (RowBits + 1)'(Rows)
+                                          - (RowBits + 1)'(from.row);
+    near = int'(rows_apart[1:0]) * W + int'(to.bank) - int'(from.bank);
+    return (rows_apart >= 3 || near >= Near) ? near_t'(Near) : near_t'(near);
+  endfunction
+
   // A result above Positions means that the second pointer is behind the first.
   function automatic span_t ptr_dist(ptr_t from, ptr_t to);
     if (from.wrap == to.wrap) begin
@@ -130,7 +148,7 @@ module rmr_free_list
   // STATE
   logic [Rows-1:0][W-1:0][PregBits-1:0] list_q;  // row, bank
   logic [2*W-1:0][PregBits-1:0] window_base_q;  // window sources past the base pops
-  logic [CountBits-1:0] window_skip_q;  // extra pops not yet shifted out
+  logic [W:0] window_skip_q;  // extra pops not yet shifted out, one-hot
   logic [CountBits-1:0] window_count_q;
   bank_rows_t read_row_q;  // past the window
   logic refill_q;  // window emptied by a jump
@@ -142,6 +160,7 @@ module rmr_free_list
   // The free count comes from the pointers. A register of its own put the
   // walk's return count and the count update on one path that missed 400 MHz.
   span_t free_count;
+  near_t free_near;  // the free count clipped at 2W + 1
   ptr_t [W:0] head_offset;
   logic [W-1:0][PregBits-1:0] bank_read;
   logic [W-1:0][PregBits-1:0] read_preg;  // list order
@@ -149,7 +168,7 @@ module rmr_free_list
   logic [W:0][CountBits-1:0] count_after_pops;
   logic [W-1:0][PregBits-1:0] window_q;
   logic [2*W-1:0][PregBits-1:0] window_base_next;
-  logic [CountBits-1:0] window_skip_next;
+  logic [W:0] window_skip_next;
   logic [CountBits-1:0] window_count_next;
   bank_rows_t read_row;
   bank_rows_t read_row_up;
@@ -170,9 +189,10 @@ module rmr_free_list
   ptr_t snap_head_d;
   logic [Cfg.Snapshots-1:0] snap_enable;
 
-  logic [W-1:0][CountBits-1:0] release_rank;
-  logic [CountBits-1:0] release_total;
-  logic [W-1:0][BankBits-1:0] release_bank;
+  logic [W-1:0][W:0] lanes_below;  // [l][k]: at least k valid lanes below lane l
+  logic [W:0] lanes_all;  // [k]: at least k valid lanes
+  logic [W-1:0] tail_bank;  // one-hot
+  logic [W-1:0][W-1:0] release_bank;  // [l]: one-hot
   logic [W-1:0] bank_write;
   logic [W-1:0][PregBits-1:0] bank_data;
   bank_rows_t write_row;
@@ -187,6 +207,7 @@ module rmr_free_list
   end
 
   assign free_count = ptr_dist(head_q, tail_q);
+  assign free_near  = near_dist(head_q, tail_q);
 
   // BANK READS
   // Each bank reads the one position it holds among the W past the window.
@@ -223,7 +244,7 @@ module rmr_free_list
   always_comb begin
     window_q = '0;
     for (int unsigned d = 0; d <= W; d++) begin
-      if (window_skip_q == CountBits'(d)) begin
+      if (window_skip_q[d]) begin
         for (int unsigned k = 0; k < W; k++) begin
           window_q[k] = window_q[k] | window_base_q[k+d];
         end
@@ -261,13 +282,14 @@ module rmr_free_list
   // The next window ends at min(p + W, free count) past the head, so the
   // free count is compared once per bank and not per pop count.
   for (genvar b = 0; b < W; b++) begin : g_bank_listed
-    assign bank_listed[b] = span_t'(bank_offset[b]) < free_count;
+    assign bank_listed[b] = near_t'(bank_offset[b]) < free_near;
   end
 
   for (genvar p = 0; p <= W; p++) begin : g_count_after_pops
-    span_t left;
-    assign left = free_count - span_t'(p);
-    assign count_after_pops[p] = (left < span_t'(W)) ? CountBits'(left) : CountBits'(W);
+    // A count below p wraps to a large distance, which takes W.
+    int left;
+    assign left = int'(free_near) - p;
+    assign count_after_pops[p] = (left < 0 || left >= W) ? CountBits'(W) : CountBits'(left);
     // Every offset is below 2 * W.
     if (p == W) begin : g_all
       assign row_advance[p] = bank_listed;
@@ -280,12 +302,14 @@ module rmr_free_list
 
   // The base pop count is known early, and the extra count and the pop itself late. The base
   // count shifts the window sources and picks the next values for every extra count, so the late
-  // inputs only select among them at the end.
+  // inputs only select among them at the end. The extra count comes as a thermometer, whose
+  // edge is the one-hot select.
   logic [2*W-1:0][ PregBits-1:0] window_shifted;  // source base count + m
   logic [    W:0][CountBits-1:0] count_popped;  // by extra count
   logic [    W:0][        W-1:0] row_advance_popped;
   ptr_t [    W:0]                head_popped;
   logic [    W:0]                extra_select;
+  logic [  W+1:0]                extra_edge;
 
   // A total past W never comes, because the pops stay within the window.
   function automatic int unsigned pops_clipped(int unsigned base, int unsigned extra);
@@ -311,9 +335,11 @@ module rmr_free_list
     end
   end
 
+  assign extra_edge = {1'b0, pop_extra_i, 1'b1};
+
   always_comb begin
     for (int unsigned d = 0; d <= W; d++) begin
-      extra_select[d] = pop_extra_i == CountBits'(d);
+      extra_select[d] = extra_edge[d] & ~extra_edge[d+1];
     end
   end
 
@@ -323,14 +349,22 @@ module rmr_free_list
 
   always_comb begin
     window_count_popped = '0;
-    row_advance_taken   = '0;
     head_taken          = '0;
     for (int unsigned d = 0; d <= W; d++) begin
       if (extra_select[d]) begin
         window_count_popped = window_count_popped | count_popped[d];
-        row_advance_taken   = row_advance_taken | row_advance_popped[d];
         head_taken          = head_taken | head_popped[d];
       end
+    end
+  end
+
+  // A bank that advances at some count also does at every larger one, so the banks that each
+  // extra pop adds are read straight from the thermometer, without its edge.
+  always_comb begin
+    row_advance_taken = row_advance_popped[0];
+    for (int unsigned d = 1; d <= W; d++) begin
+      row_advance_taken = row_advance_taken
+                        | (row_advance_popped[d] & ~row_advance_popped[d-1] & {W{pop_extra_i[d-1]}});
     end
   end
 
@@ -340,7 +374,7 @@ module rmr_free_list
     for (int unsigned m = 0; m < 2 * W; m++) begin
       window_base_next[m] = pop_i ? window_shifted[m] : window_source[m];
     end
-    window_skip_next  = pop_i ? pop_extra_i : '0;
+    window_skip_next  = pop_i ? extra_select : (W + 1)'(1);
     window_count_next = pop_i ? window_count_popped : count_after_pops[0];
     row_advance_next  = pop_i ? row_advance_taken : row_advance[0];
     if (head_jump) begin
@@ -405,25 +439,20 @@ module rmr_free_list
   // SNAPSHOT HEADS
   // Each snapshot is clocked only when it captures, so its flops need no
   // select. Recovery never restores an id before capturing it. The snapshot
-  // pop count comes late, and its bits select among the head offsets in a
-  // tree, from bit 0, which settles first. A count past W selects nothing.
-  localparam int unsigned PopCounts = 1 << CountBits;
+  // pop count comes late as a thermometer, whose edge selects among the head
+  // offsets in one AND-OR.
+  logic [W+1:0] snap_edge;
 
-  ptr_t [PopCounts-1:0] snap_tree;
+  assign snap_edge = {1'b0, snap_pops_i, 1'b1};
 
   always_comb begin
-    snap_tree = '0;
+    snap_head_d = '0;
     for (int unsigned p = 0; p <= W; p++) begin
-      snap_tree[p] = head_offset[p];
-    end
-    for (int unsigned b = 0; b < CountBits; b++) begin
-      for (int unsigned j = 0; j < (PopCounts >> (b + 1)); j++) begin
-        snap_tree[j] = snap_pops_i[b] ? snap_tree[2*j+1] : snap_tree[2*j];
+      if (snap_edge[p] && !snap_edge[p+1]) begin
+        snap_head_d = snap_head_d | head_offset[p];
       end
     end
   end
-
-  assign snap_head_d = snap_tree[0];
 
   for (genvar s = 0; s < Cfg.Snapshots; s++) begin : g_snap
     logic snap_clk;
@@ -446,23 +475,33 @@ module rmr_free_list
   end
 
   // RELEASES
-  // Valid lanes are packed in lane order from the tail, one to a bank.
+  // Valid lanes are packed in lane order from the tail, one to a bank. The
+  // valid lanes below each lane are counted as a thermometer, whose edge and
+  // the tail's bank pick the lane's bank, so no adder lies between commit's
+  // releases and the writes of the list.
   always_comb begin
-    release_total = '0;
+    logic [W:0] count;
+    count    = '0;
+    count[0] = 1'b1;
     for (int unsigned l = 0; l < W; l++) begin
-      release_rank[l] = release_total;
-      release_total   = release_total + CountBits'(release_valid_i[l]);
+      lanes_below[l] = count;
+      for (int unsigned k = W; k > 0; k--) begin
+        count[k] = count[k] | (count[k-1] & release_valid_i[l]);
+      end
     end
+    lanes_all = count;
   end
 
   always_comb begin
+    for (int unsigned h = 0; h < W; h++) begin
+      tail_bank[h] = tail_q.bank == BankBits'(h);
+    end
     for (int unsigned l = 0; l < W; l++) begin
       release_bank[l] = '0;
       for (int unsigned h = 0; h < W; h++) begin
         for (int unsigned k = 0; k < W; k++) begin
-          if (tail_q.bank == BankBits'(h) && release_rank[l] == CountBits'(k)) begin
-            release_bank[l] = release_bank[l] | BankBits'(bank_after(h, k));
-          end
+          release_bank[l][bank_after(h, k)] |= tail_bank[h] & lanes_below[l][k]
+                                               & ~lanes_below[l][k+1];
         end
       end
     end
@@ -473,10 +512,9 @@ module rmr_free_list
     bank_data  = '0;
     for (int unsigned b = 0; b < W; b++) begin
       for (int unsigned l = 0; l < W; l++) begin
-        if (release_valid_i[l] && release_bank[l] == BankBits'(b)) begin
-          bank_write[b] = 1'b1;
-          bank_data[b]  = bank_data[b] | release_preg_i[l];
-        end
+        bank_write[b] = bank_write[b] | (release_valid_i[l] & release_bank[l][b]);
+        bank_data[b]  = bank_data[b]
+                      | (release_preg_i[l] & {PregBits{release_valid_i[l] & release_bank[l][b]}});
       end
     end
   end
@@ -490,7 +528,7 @@ module rmr_free_list
   always_comb begin
     tail_next = '0;
     for (int unsigned j = 0; j <= W; j++) begin
-      if (release_total == CountBits'(j)) begin
+      if (lanes_all[j] && (j == W || !lanes_all[j+1])) begin
         tail_next = tail_next | tail_offset[j];
       end
     end
@@ -524,7 +562,7 @@ module rmr_free_list
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_count_q <= CountBits'(WindowInit);
-      window_skip_q  <= '0;
+      window_skip_q  <= (W + 1)'(1);
       read_row_q     <= bank_rows(ReadInit.row, ReadInit.bank);
       refill_q       <= 1'b0;
       head_q         <= '0;
@@ -580,7 +618,7 @@ module rmr_free_list
     lane_taken = '0;
     for (int unsigned l = 0; l < W; l++) begin
       if (release_valid_i[l]) begin
-        lane_taken[release_bank[l]] = 1'b1;
+        lane_taken = lane_taken | release_bank[l];
       end
     end
   end
@@ -589,7 +627,11 @@ module rmr_free_list
 
   logic [CountBits:0] pops_total;
 
-  assign pops_total = {1'b0, pop_count_i} + {1'b0, pop_extra_i};
+  assign pops_total = {1'b0, pop_count_i} + (CountBits + 1)'($countones(pop_extra_i));
+
+  extra_pops_thermometer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !pop_i || (pop_extra_i & (pop_extra_i + 1'b1)) == '0);
 
   pop_within_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -597,7 +639,11 @@ module rmr_free_list
 
   snap_pops_within_pops :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !snap_capture_i || (pop_i && {1'b0, snap_pops_i} <= pops_total));
+      !snap_capture_i || (pop_i && (CountBits + 1)'($countones(snap_pops_i)) <= pops_total));
+
+  snap_pops_thermometer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !snap_capture_i || (snap_pops_i & (snap_pops_i + 1'b1)) == '0);
 
   no_pops_in_jump :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -621,6 +667,16 @@ module rmr_free_list
   committed_not_past_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) handed_out <= occupied);
 
+  for (genvar d = 1; d <= W; d++) begin : g_advance_check
+    row_advance_grows :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (row_advance_popped[d-1] & ~row_advance_popped[d]) == '0);
+  end
+
+  near_count_clipped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_near == ((free_count > span_t'(Near)) ? near_t'(Near) : near_t'(free_count)));
+
   window_within_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       window_count_q <= CountBits'(W) && span_t'(window_count_q) <= free_count);
@@ -633,6 +689,13 @@ module rmr_free_list
 
   refill_from_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !refill_q || window_count_q == '0);
+
+  for (genvar l = 0; l < W; l++) begin : g_lane_check
+    release_bank_from_tail :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !release_valid_i[l] || release_bank[l]
+        == W'(1) << bank_after(int'(tail_q.bank), $countones(release_valid_i & W'((1 << l) - 1))));
+  end
 
   one_release_per_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lanes_spread);
@@ -656,7 +719,7 @@ module rmr_free_list
       if (pop_i) begin
         window_direct_next[k] = '0;
         for (int unsigned d = 0; d <= W; d++) begin
-          if (pop_extra_i == CountBits'(d)) begin
+          if ($countones(pop_extra_i) == d) begin
             window_direct_next[k] = window_shifted[k+d];
           end
         end

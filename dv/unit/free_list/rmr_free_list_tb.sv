@@ -116,7 +116,7 @@ module rmr_free_list_tb;
     logic [    CountBits-1:0]               idle_extra;
     logic                                   pop_take;
     logic [    CountBits-1:0]               pop_request;
-    logic [    CountBits-1:0]               pop_extra;
+    logic [            W-1:0]               pop_extra;  // thermometer of the extra count
     logic                                   snap_capture;
     logic [     SnapBits-1:0]               snap_id;
     logic [    CountBits-1:0]               snap_pops;
@@ -144,7 +144,7 @@ module rmr_free_list_tb;
         .pop_i          (pop_take),
         .snap_capture_i (snap_capture),
         .snap_id_i      (snap_id),
-        .snap_pops_i    (snap_pops),
+        .snap_pops_i    (W'((1 << snap_pops) - 1)),
         .restore_i      (restore),
         .restore_id_i   (restore_id),
         .return_count_i (return_count),
@@ -335,7 +335,7 @@ module rmr_free_list_tb;
     // counts with the pop low. A popping group splits its count into a base and a late extra.
     assign pop_take    = pop_count != '0 || snap_capture;
     assign pop_request = pop_take ? pop_count - extra_count : idle_count;
-    assign pop_extra   = pop_take ? extra_count : idle_extra;
+    assign pop_extra   = W'((1 << (pop_take ? extra_count : idle_extra)) - 1);
 
     function automatic void drive_idle();
       pop_count     = '0;
