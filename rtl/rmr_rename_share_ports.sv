@@ -90,8 +90,6 @@ module rmr_rename_share_ports
   logic [K-1:0][K-1:0] port_meets;  // [p][q]: names the register of the lower live port q
   logic [K-1:0][K-1:0] joins;  // [p][q]: port p joins port q, the lowest it meets
   logic [K-1:0] joined;
-  logic [K-1:0][CountBits-1:0] offset;  // ranks of its target below the port's own
-  logic [K-1:0][W-1:0] own_capture;  // thermometer of the port's own capture count
   logic [W-1:0][PregBits-1:0] source_map;  // map value of a move's source
   logic [K-1:0][W-1:0] pick_map;
   logic [K-1:0][W-1:0] pick_last;
@@ -163,9 +161,6 @@ module rmr_rename_share_ports
   // fields and would otherwise add its shares to the target's count.
   always_comb begin
     for (int p = 0; p < K; p++) begin
-      for (int r = 0; r < W; r++) begin
-        own_capture[p][r] = 32'(r) < 32'(r2_port[p].capture);
-      end
       port_meets[p] = '0;
       joins[p]      = '0;
       for (int q = 0; q < p; q++) begin
@@ -177,29 +172,108 @@ module rmr_rename_share_ports
       end
       joined[p] = port_live[p] && port_meets[p] != '0;
     end
+  end
+
+  // RANKS AT THE TARGETS
+  // Shares rank at their target by port and then by slot, because a root's
+  // own ranks follow slot order. A share's rank is its own rank shifted by
+  // the shares of the lower ports that go to the same target. The shares of
+  // every set of lower ports are counted ahead from the registered ports,
+  // by a sort of their slots, so the joins only pick a set and shift by it,
+  // and no adder lies on the way to the buffer's snapshot ranks or the
+  // declines.
+  localparam int unsigned Lower = (K > 1) ? 1 << (K - 1) : 1;  // sets of ports below the top one
+
+  logic [Lower-1:0][W:0] set_count;  // [m]: one-hot count of the shares of the ports in m
+  logic [K-1:0][K-1:0] target_of;  // [p][t]: the shares of port p go to target t
+  logic [K-1:0][K-1:0] same_target;  // [p][q]
+  logic [K-1:0][W:0] port_offset;  // [p]: one-hot count of the shares ahead of port p
+  logic [W-1:0][K-1:0] slot_target;  // [i][t]
+  logic [W-1:0][W-1:0] target_rank;  // [i]: one-hot, bit r - 1 for rank r at its target
+  logic [W-1:0]        to_branch;
+
+  always_comb begin
+    for (int m = 0; m < Lower; m++) begin
+      logic [W-1:0] slots;
+      logic [W+1:0] edge_bits;
+      slots = '0;
+      for (int i = 0; i < W; i++) begin
+        for (int q = 0; q < K; q++) begin
+          slots[i] |= m[q] & share_i.slot[i].port[q];  // m holds no top port
+        end
+      end
+      edge_bits = {1'b0, W'(rmr_sort_ones(RmrSortBits'(slots), W)), 1'b1};
+      for (int c = 0; c <= W; c++) begin
+        set_count[m][c] = edge_bits[c] & ~edge_bits[c+1];
+      end
+    end
+    for (int i = 0; i < W; i++) begin
+      to_branch[i] = SlotBits'(i) <= group_i.snap_slot;
+    end
+  end
+
+  always_comb begin
     for (int p = 0; p < K; p++) begin
-      offset[p] = '0;
-      for (int q = 0; q < p; q++) begin
-        if (joins[p][q]) begin
-          offset[p] = r2_port[q].count;
-          for (int m = q + 1; m < p; m++) begin
-            if (joins[m][q]) offset[p] = offset[p] + r2_port[m].count;
-          end
+      for (int t = 0; t < K; t++) begin
+        target_of[p][t] = (p == t) ? ~joined[p] : joins[p][t];
+      end
+    end
+    for (int p = 0; p < K; p++) begin
+      for (int q = 0; q < K; q++) begin
+        same_target[p][q] = (target_of[p] & target_of[q]) != '0;
+      end
+    end
+
+    // The set of lower ports at the same target picks the count ahead
+    for (int p = 0; p < K; p++) begin
+      port_offset[p] = '0;
+      for (int m = 0; m < Lower; m++) begin
+        logic picked;
+        picked = (m >> p) == 0;
+        for (int q = 0; q < p; q++) begin
+          picked &= m[q] == same_target[p][q];
+        end
+        port_offset[p] |= set_count[m] & {(W + 1) {picked}};
+      end
+    end
+
+    for (int i = 0; i < W; i++) begin
+      logic [W:0] offset;
+      offset = '0;
+      for (int t = 0; t < K; t++) begin
+        slot_target[i][t] = 1'b0;
+        for (int p = 0; p < K; p++) begin
+          slot_target[i][t] |= share_i.slot[i].port[p] & target_of[p][t];
+        end
+      end
+      for (int p = 0; p < K; p++) begin
+        offset |= port_offset[p] & {(W + 1) {share_i.slot[i].port[p]}};
+      end
+      target_rank[i] = '0;
+      for (int r = 0; r < W; r++) begin
+        for (int c = 0; c + r < W; c++) begin
+          target_rank[i][c+r] |= share_i.slot[i].rank[r] & offset[c];
         end
       end
     end
+  end
+
+  // FIELDS OF THE TARGETS
+  always_comb begin
     for (int t = 0; t < K; t++) begin
       share_valid_o[t]   = port_live[t];
       share_joined_o[t]  = joined[t];
       share_count_o[t]   = r2_port[t].count;
-      share_capture_o[t] = own_capture[t];
-      share_bypass_o[t]  = W'(r2_port[t].bypass);
+      share_capture_o[t] = '0;
+      share_bypass_o[t]  = '0;
       for (int p = t + 1; p < K; p++) begin
         if (joins[p][t]) begin
           share_count_o[t] = share_count_o[t] + r2_port[p].count;
-          share_capture_o[t] |= own_capture[p] << offset[p];
-          share_bypass_o[t] |= W'(r2_port[p].bypass) << offset[p];
         end
+      end
+      for (int i = 0; i < W; i++) begin
+        share_capture_o[t] |= target_rank[i] & {W{slot_target[i][t] & to_branch[i]}};
+        share_bypass_o[t] |= target_rank[i] & {W{slot_target[i][t] & share_i.slot[i].bypass}};
       end
       share_capture_o[t] &= {W{share_valid_o[t] & ~joined[t]}};
       share_bypass_o[t] &= {W{share_valid_o[t] & ~joined[t]}};
@@ -207,73 +281,8 @@ module rmr_rename_share_ports
   end
 
   // DECLINES
-  // A slot is declined when its port does not accept its rank, which no
-  // port that was not offered does.
-
-  // The rank of a share in the order of its target is its own rank shifted by the shares that
-  // come before its port there. Every shift is formed ahead from the registered counts, for each
-  // target and each set of ports in between that join it, so the compares of the ports only
-  // select one at the end.
-  localparam int unsigned Sets = 1 << K;
-
-  logic [K-1:0][Sets-1:0][CountBits-1:0] set_offset;  // [q][m]: count of q and of the ports in m
-  logic [K-1:0][K-1:0] joins_of;  // [q][r]: port r joins port q
-
-  always_comb begin
-    for (int q = 0; q < K; q++) begin
-      for (int m = 0; m < Sets; m++) begin
-        set_offset[q][m] = r2_port[q].count;
-        for (int r = 0; r < K; r++) begin
-          if (m[r]) set_offset[q][m] = set_offset[q][m] + r2_port[r].count;
-        end
-      end
-      for (int r = 0; r < K; r++) begin
-        joins_of[q][r] = joins[r][q];
-      end
-    end
-  end
-
-  logic [K-1:0][K-1:0][Sets-1:0] picked;  // [p][q][m]: port p joins q over the set m between
-
-  always_comb begin
-    for (int p = 0; p < K; p++) begin
-      for (int q = 0; q < K; q++) begin
-        logic [K-1:0] between;
-        between = '0;
-        for (int r = 0; r < K; r++) between[r] = r > q && r < p;
-        for (int m = 0; m < Sets; m++) begin
-          picked[p][q][m] = q < p && (K'(m) & ~between) == '0 && joins[p][q]
-                         && (joins_of[q] & between) == K'(m);
-        end
-      end
-    end
-  end
-
-  // Each slot reads the answer of its target at one rank, which the registered ranks and the
-  // joins choose ahead, so the answers only pass one AND-OR.
-  logic [W-1:0][K-1:0][W-1:0] read_rank;  // [i][t]: rank of slot i in the order of target t
-  logic [W-1:0][K-1:0]        read_full;  // [i][t]: slot i goes to target t
-
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      for (int t = 0; t < K; t++) begin
-        read_rank[i][t] = '0;
-        read_full[i][t] = 1'b0;
-        for (int p = 0; p < K; p++) begin
-          if (p == t) begin
-            read_rank[i][t] |= share_i.slot[i].rank & {W{share_i.slot[i].port[p] & ~joined[p]}};
-            read_full[i][t] |= share_i.slot[i].port[p] & ~joined[p];
-          end
-          for (int m = 0; m < Sets; m++) begin
-            read_rank[i][t] |= (share_i.slot[i].rank << set_offset[t][m])
-                             & {W{share_i.slot[i].port[p] & picked[p][t][m]}};
-            read_full[i][t] |= share_i.slot[i].port[p] & picked[p][t][m];
-          end
-        end
-      end
-    end
-  end
-
+  // A slot is declined when its target does not accept its rank, which no
+  // port that was not offered does. The answers pass one AND-OR.
   always_comb begin
     for (int i = 0; i < W; i++) begin
       logic kept;
@@ -281,8 +290,8 @@ module rmr_rename_share_ports
       kept = 1'b0;
       full = 1'b0;
       for (int t = 0; t < K; t++) begin
-        kept |= (share_accept_i[t] & read_rank[i][t]) != '0;
-        full |= read_full[i][t] & share_full_i[t];
+        kept |= slot_target[i][t] & ((share_accept_i[t] & target_rank[i]) != '0);
+        full |= slot_target[i][t] & share_full_i[t];
       end
       declined_buffer_o[i]    = Sharing & share_made_i[i] & ~kept;
       declined_full_o[i]      = declined_buffer_o[i] & full;
@@ -312,12 +321,43 @@ module rmr_rename_share_ports
     end
 
 `ifndef SYNTHESIS
-    // The declines as each port's answer is read at the slot's rank, shifted for every port
-    // it joins, which the one AND-OR over the chosen ranks must equal.
+    // The reference: each port's shares shifted by the counts of the ports that come before them
+    // at their target, and the declines as each port's answer is read at the slot's rank so
+    // shifted. The sorted ranks, the snapshot and bypass masks and the declines must equal it.
+    logic [K-1:0][CountBits-1:0] offset;  // ranks of its target below the port's own
+    logic [K-1:0][W-1:0] own_capture;  // thermometer of the port's own capture count
+    logic [K-1:0][W-1:0] capture_by_port;
+    logic [K-1:0][W-1:0] bypass_by_port;
     logic [W-1:0] kept_by_port;
     logic [W-1:0] full_by_port;
 
     always_comb begin
+      for (int p = 0; p < K; p++) begin
+        for (int r = 0; r < W; r++) begin
+          own_capture[p][r] = 32'(r) < 32'(r2_port[p].capture);
+        end
+        offset[p] = '0;
+        for (int q = 0; q < p; q++) begin
+          if (joins[p][q]) begin
+            offset[p] = r2_port[q].count;
+            for (int m = q + 1; m < p; m++) begin
+              if (joins[m][q]) offset[p] = offset[p] + r2_port[m].count;
+            end
+          end
+        end
+      end
+      for (int t = 0; t < K; t++) begin
+        capture_by_port[t] = own_capture[t];
+        bypass_by_port[t]  = W'(r2_port[t].bypass);
+        for (int p = t + 1; p < K; p++) begin
+          if (joins[p][t]) begin
+            capture_by_port[t] |= own_capture[p] << offset[p];
+            bypass_by_port[t] |= W'(r2_port[p].bypass) << offset[p];
+          end
+        end
+        capture_by_port[t] &= {W{share_valid_o[t] & ~joined[t]}};
+        bypass_by_port[t] &= {W{share_valid_o[t] & ~joined[t]}};
+      end
       for (int i = 0; i < W; i++) begin
         kept_by_port[i] = 1'b0;
         full_by_port[i] = 1'b0;
@@ -325,11 +365,11 @@ module rmr_rename_share_ports
           kept_by_port[i] |= share_i.slot[i].port[p] & ~joined[p]
                            & ((share_accept_i[p] & share_i.slot[i].rank) != '0);
           full_by_port[i] |= share_i.slot[i].port[p] & ~joined[p] & share_full_i[p];
-          for (int q = 0; q < K; q++) begin
-            for (int m = 0; m < Sets; m++) begin
-              kept_by_port[i] |= share_i.slot[i].port[p] & picked[p][q][m]
-                  & ((share_accept_i[q] & (share_i.slot[i].rank << set_offset[q][m])) != '0);
-              full_by_port[i] |= share_i.slot[i].port[p] & picked[p][q][m] & share_full_i[q];
+          for (int q = 0; q < p; q++) begin
+            if (joins[p][q]) begin
+              kept_by_port[i] |= share_i.slot[i].port[p]
+                  & ((share_accept_i[q] & (share_i.slot[i].rank << offset[p])) != '0);
+              full_by_port[i] |= share_i.slot[i].port[p] & share_full_i[q];
             end
           end
         end
@@ -341,6 +381,26 @@ module rmr_rename_share_ports
       declined_buffer_o == (share_made_i & ~kept_by_port)
       && declined_full_o == (declined_buffer_o & full_by_port))
     else $error("declines differ from the answers read port by port");
+
+    a_ranks_by_port :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      share_capture_o == capture_by_port && share_bypass_o == bypass_by_port)
+    else $error("snapshot or bypass ranks differ from the ports shifted by their offsets");
+
+    for (genvar i = 0; i < W; i++) begin : gen_rank_check
+      a_target_rank :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        share_made_i[i] |-> $onehot(slot_target[i]) && ($countones(share_i.slot[i].port) == 1)
+        && target_rank[i] == (share_i.slot[i].rank
+                              << ((share_i.slot[i].port & joined) != '0
+                                  ? offset[$clog2(share_i.slot[i].port)] : '0)))
+      else $error("rank of slot %0d at its target differs from its own rank shifted", i);
+
+      a_bypass_first :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        share_made_i[i] && share_i.slot[i].bypass |-> share_i.slot[i].rank[0])
+      else $error("bypassed load in slot %0d is not the first share of its root", i);
+    end
 `endif
 
     for (genvar p = 0; p < K; p++) begin : gen_share_port
