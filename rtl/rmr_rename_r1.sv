@@ -41,6 +41,7 @@ module rmr_rename_r1
     input logic [W-1:0] predicted_i,  // the load with a confident prediction
     input logic [W-1:0] bypass_i,  // the load taking a value register
     input logic bypass_take_i,  // the same, for any slot
+    input logic [SlotBits-1:0] load_slot_i,  // the load the bypass looks up
 
     output stage_group_t group_o,
     output stage_move_t  move_o,
@@ -173,6 +174,9 @@ module rmr_rename_r1
   logic [W-1:0][ArchBits-1:0]               key_arch;
   logic [W-1:0]                             over;  // share of a root without a port
   logic [W-1:0]                             move_over;  // the same cut, counting the moves alone
+  logic [W-1:0]                             over_taken;  // root numbered K or up if the bypass is taken
+  logic [W-1:0]                             over_dropped;  // and if it is not
+  logic [W-1:0]                             on_load;  // the predicted load or a move that reads it
   logic [W-1:0]                             value_zero;  // rs2 reads p0, for the bypass
   logic [W-1:0]                             load_reader;  // move whose root is the predicted load
   logic [W-1:0]                             load_dropped;  // the same, with the load not bypassed
@@ -209,6 +213,8 @@ module rmr_rename_r1
     logic [W-1:0][Operands-1:0] root_zero;
     logic [W-1:0] source_zero;  // direct source reads p0
     logic [W-1:0] move_zero;  // root of the move is p0
+    logic [W-1:0] stop_taken;  // moves that stop a chain if the bypass is taken
+    logic [W-1:0] stop_dropped;  // and if it is not
 
     // Full chains
     // The hops between moves are closed by squaring, so the depth grows
@@ -358,13 +364,34 @@ module rmr_rename_r1
     // Final pointers
     // A chain stops at a move declined for the ports, whose new register is
     // read. The port limit cuts whole roots, so the first hop is the only cut.
+    // The moves that stop a chain are formed for both outcomes of the bypass,
+    // as are the root selects that R2 decodes from the pointers, so the
+    // decision only selects at the end.
+    always_comb begin
+      for (int m = 0; m < W; m++) begin
+        stop_taken[m]   = ~on_load[m] & (move_sharer[m] | (Cfg.MemByp & predicted_i[m]))
+                        & over_taken[m];
+        stop_dropped[m] = (~on_load[m] & move_sharer[m] & ~load_reader[m] & over_dropped[m])
+                        | load_reader[m];
+      end
+    end
+
     always_comb begin
       move_o = '0;
       for (int i = 0; i < W; i++) begin
+        logic [W-1:0] pick_root_kept;
+        logic [W-1:0] pick_last_kept;
+        logic [W-1:0] pick_root_cut;
+        logic         load_kept;
+        logic         load_cut;
+        logic         cut_source;
+        int unsigned  s;
+
         for (int j = 0; j < Operands; j++) begin
           logic cut_first;
 
-          cut_first            = (hop[i][j] & (over | load_dropped)) != '0;
+          cut_first = bypass_take_i ? (hop[i][j] & stop_taken) != '0
+                                    : (hop[i][j] & stop_dropped) != '0;
           final_map_preg[i][j] = root_map_preg[i][j];
           if (cut_first) begin
             final_link[i][j] = 1'b1;
@@ -378,10 +405,25 @@ module rmr_rename_r1
           end
         end
 
-        move_o.slot[i].elim   = eliminated[i];
-        move_o.slot[i].share  = eliminated[i] & ~move_zero[i];
-        move_o.slot[i].source = dec_i[i].move_src;
-        move_o.slot[i].ports  = over[i] & candidate[i];
+        // Root selects of the move's source, kept or cut
+        s = dec_i[i].move_src ? 1 : 0;
+        for (int k = 0; k < W; k++) begin
+          pick_root_kept[k] = root_link[i][s] & (root_slot[i][s] == SlotBits'(k));
+          pick_last_kept[k] = ~root_link[i][s] & root_last[i][s] & (root_slot[i][s] == SlotBits'(k));
+          pick_root_cut[k]  = operand_link_slot[i][s] == SlotBits'(k);
+        end
+        load_kept  = root_link[i][s] & (root_slot[i][s] == load_slot_i);
+        load_cut   = operand_link_slot[i][s] == load_slot_i;
+        cut_source = bypass_take_i ? (hop[i][s] & stop_taken) != '0
+                                   : (hop[i][s] & stop_dropped) != '0;
+
+        move_o.slot[i].root_pick = cut_source ? pick_root_cut : pick_root_kept;
+        move_o.slot[i].last_pick = cut_source ? '0 : pick_last_kept;
+        move_o.slot[i].on_load   = cut_source ? load_cut : load_kept;
+        move_o.slot[i].elim      = eliminated[i];
+        move_o.slot[i].share     = eliminated[i] & ~move_zero[i];
+        move_o.slot[i].source    = dec_i[i].move_src;
+        move_o.slot[i].ports     = over[i] & candidate[i];
       end
     end
 
@@ -436,7 +478,8 @@ module rmr_rename_r1
     end
 
     logic unused_inputs;
-    assign unused_inputs = ^{r2_move_i, predicted_i, over, move_over, cut_taken, cut_dropped};
+    assign unused_inputs = ^{r2_move_i, predicted_i, over, move_over, cut_taken, cut_dropped,
+                             over_taken, over_dropped, on_load, load_slot_i};
   end
 
   // ROOT NUMBERS AND PORTS
@@ -452,7 +495,6 @@ module rmr_rename_r1
   logic [W-1:0][CountBits-1:0] move_number;
   logic [W-1:0][CountBits-1:0] root_number;
   logic [W-1:0][CountBits-1:0] root_rank;  // from 1, in slot order
-  logic [W-1:0]                on_load;  // the predicted load or a move that reads it
 
   assign sharer = (move_sharer & ~load_dropped) | (bypass_i & {W{Cfg.MemByp}});
 
@@ -518,8 +560,6 @@ module rmr_rename_r1
   logic [W-1:0][CountBits-1:0] number_dropped;
   logic [CountBits-1:0]        load_number;
   logic [W-1:0][CountBits-1:0] reader_rank;  // readers of the load below the slot, from 1
-  logic [W-1:0]                over_taken;
-  logic [W-1:0]                over_dropped;
 
   always_comb begin
     for (int i = 0; i < W; i++) begin
@@ -585,11 +625,19 @@ module rmr_rename_r1
     end
   end
 
-  // Only moves below the load come before it, so the fit reads their count.
+  // Only moves below the load come before it, so the fit reads their firsts.
+  // K of them are found by a sort and not by the count, which keeps the
+  // adders off the bypass decision.
   always_comb begin
     bypass_fits_o = 1'b1;
     for (int i = 0; i < W; i++) begin
-      if (predicted_i[i] && 32'(move_number[i]) >= K) begin
+      logic [W-1:0] below;
+      logic [W-1:0] sorted;
+      for (int k = 0; k < W; k++) begin
+        below[k] = k < i;
+      end
+      sorted = W'(rmr_sort_ones(RmrSortBits'(move_first & below), W));
+      if (predicted_i[i] && sorted[K-1]) begin
         bypass_fits_o = 1'b0;
       end
     end
@@ -809,11 +857,42 @@ module rmr_rename_r1
           && data_slot[i] == final_slot[i][1])
     else $error("rs2 pointer of slot %0d below the load depends on the bypass", i);
 
+    a_fit_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      predicted_i[i] |-> bypass_fits_o == (32'(move_number[i]) < K))
+    else $error("fit of the load in slot %0d differs from the count of roots below it", i);
+
+    // The checks read the decode register, which holds no group before the first one loads
     a_move_outcome :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      eliminated[i] == (Cfg.MovElim && dec_i[i].move && !over[i] && !load_dropped[i])
+      dec_i[0].valid |-> eliminated[i] == (Cfg.MovElim && dec_i[i].move && !over[i] && !load_dropped[i])
       && (!elim_zero[i] || eliminated[i]))
     else $error("outcome of move %0d differs from its cut", i);
+  end
+
+  if (Cfg.MovElim) begin : gen_pick_checks
+    a_stops :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_i[0].valid
+      |-> (over | load_dropped) == (bypass_take_i ? gen_chain.stop_taken : gen_chain.stop_dropped))
+    else $error("moves that stop a chain differ from the cuts");
+
+    for (genvar i = 0; i < W; i++) begin : gen_slot
+      logic                link;
+      logic                last;
+      logic [SlotBits-1:0] slot;
+
+      assign link = final_link[i][dec_i[i].move_src ? 1 : 0];
+      assign last = final_last[i][dec_i[i].move_src ? 1 : 0];
+      assign slot = final_slot[i][dec_i[i].move_src ? 1 : 0];
+
+      a_root_picks :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dec_i[0].valid |-> move_o.slot[i].on_load == (link && slot == load_slot_i)
+        && move_o.slot[i].root_pick == (link ? W'(1) << slot : '0)
+        && move_o.slot[i].last_pick == (!link && last ? W'(1) << slot : '0))
+      else $error("root selects of slot %0d differ from its final pointer", i);
+    end
   end
 
 endmodule
