@@ -63,7 +63,7 @@ module rmr_rename_bypass
 
     // R2
     input stage_byp_t r2_byp_i,
-    input stage_byp_t r2_byp_next_i,  // the bypass R2 holds in the next cycle
+    input logic r1_advance_i,  // R2 takes R1's bypass in the next cycle
     input logic [AgeBits-1:0] rows_used_next_i,
     input logic [CountBits-1:0] commit_slot_next_i,
     input logic [Cfg.RobRows-1:0][CountBits-1:0] row_len_next_i,
@@ -74,6 +74,7 @@ module rmr_rename_bypass
     input logic [W-1:0][PregBits-1:0] dest_preg_i,
     input logic [W-1:0] value_zero_early_i,  // the value registers of R2 that are p0
     output logic r2_in_flight_o,
+    output logic r2_flight_fail_o,  // R2's bypass names a producer outside the group that left flight
     output logic [PregBits-1:0] value_outside_o,  // value register not allocated in the group
     output logic [W-1:0] byp_here_o,  // the kept bypass, one-hot
     output logic byp_zero_o  // its value register is p0
@@ -316,29 +317,47 @@ module rmr_rename_bypass
   // and the rows, and registered, so the offers of R2 leave their flops
   // settled. The load's row is the tail, so its age is the number of rows in
   // flight.
-  logic [CountBits-1:0] next_len;
+  // R2 holds either its own bypass or R1's in the next cycle, and the advance
+  // settles late, so both are tested and the advance selects between them.
+  logic [CountBits-1:0] held_len;
+  logic [CountBits-1:0] taken_len;
+  logic                 held_in_flight;
+  logic                 taken_in_flight;
   logic                 in_flight_q;
 
   always_comb begin
-    next_len = '0;
+    held_len  = '0;
+    taken_len = '0;
     for (int row = 0; row < Rows; row++) begin
-      next_len |= row_len_next_i[row] & {CountBits{r2_byp_next_i.prod_row == RowBits'(row)}};
+      held_len |= row_len_next_i[row] & {CountBits{r2_byp_i.prod_row == RowBits'(row)}};
+      taken_len |= row_len_next_i[row] & {CountBits{byp_o.prod_row == RowBits'(row)}};
     end
+    held_in_flight = in_flight(RowBits'(r2_byp_i.distance), rows_used_next_i, r2_byp_i.prod_slot,
+                               commit_slot_next_i, held_len);
+    taken_in_flight = in_flight(RowBits'(byp_o.distance), rows_used_next_i, byp_o.prod_slot,
+                                commit_slot_next_i, taken_len);
   end
+
+  // The failure itself is registered too, with the valid bit R2 has next, because every offer
+  // of R2 reads it first.
+  logic r2_valid_next;
+  logic flight_fail_q;
+
+  assign r2_valid_next = ~kill_i & (r1_advance_i | (r2_valid_i & ~r2_complete_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_flight_q <= 1'b0;
+      in_flight_q   <= 1'b0;
+      flight_fail_q <= 1'b0;
     end else begin
-      in_flight_q <= in_flight(
-          RowBits'(r2_byp_next_i.distance),
-          rows_used_next_i,
-          r2_byp_next_i.prod_slot,
-          commit_slot_next_i,
-          next_len
-      );
+      in_flight_q   <= r1_advance_i ? taken_in_flight : held_in_flight;
+      flight_fail_q <= r2_valid_next & (r1_advance_i ? byp_o.elim & byp_o.outside & ~taken_in_flight
+                                                     : r2_byp_i.elim & r2_byp_i.outside
+                                                       & ~held_in_flight);
     end
   end
+
+  assign r2_flight_fail_o = flight_fail_q;
 
   assign r2_in_flight_o = in_flight_q;
 
@@ -370,7 +389,7 @@ module rmr_rename_bypass
 
   // Only the kinds and classes of R2, and the producer of its bypass, are read here.
   logic unused_fields;
-  assign unused_fields = ^{r2_group_i, r2_byp_i, r2_byp_next_i, prod_entry_i, incoming_i, r2_row_i};
+  assign unused_fields = ^{r2_group_i, r2_byp_i, prod_entry_i, incoming_i, r2_row_i};
 
   // ASSERTIONS
   // The registered flight test equals the test on the state of this cycle
