@@ -19,45 +19,22 @@ module rmr_rename_r2_state
     input stage_share_t r1_share_i,
 
     output stage_move_t  r2_move_o,
+    output logic [W-1:0] r2_here_o,  // the bypassed load, one-hot
+    output logic [W-1:0] r2_through_o,  // eliminated moves whose root is the bypassed load
     output stage_byp_t   r2_byp_o,
-    output stage_byp_t   r2_byp_next_o,  // the bypass R2 holds in the next cycle
     output stage_share_t r2_share_o
 );
 
   localparam bit Sharing = rmr_sharing(Cfg);
 
   logic unused_fields;
-  assign unused_fields = ^{clk_i, r1_result_i};
+  assign unused_fields = ^{clk_i, r1_advance_i, r1_result_i};
 
   // MOVE STATE
   if (Cfg.MovElim) begin : gen_move_state
-    // A move whose root is the load is marked on the way into R2, and the slot
-    // of its root decoded, which keeps the compares off R2's share requests.
-    stage_move_t r1_move_on_load;
-
-    always_comb begin
-      r1_move_on_load = r1_move_i;
-      for (int i = 0; i < W; i++) begin
-        logic                link;
-        logic                last;
-        logic [SlotBits-1:0] slot;
-        link = r1_move_i.slot[i].source ? r1_result_i.slot[i].operand[1].link
-                                      : r1_result_i.slot[i].operand[0].link;
-        last = r1_move_i.slot[i].source ? r1_result_i.slot[i].operand[1].last
-                                      : r1_result_i.slot[i].operand[0].last;
-        slot = r1_move_i.slot[i].source ? r1_result_i.slot[i].operand[1].slot
-                                      : r1_result_i.slot[i].operand[0].slot;
-        r1_move_on_load.slot[i].on_load = link & (slot == r1_byp_i.slot);
-        for (int k = 0; k < W; k++) begin
-          r1_move_on_load.slot[i].root_pick[k] = link & (slot == SlotBits'(k));
-          r1_move_on_load.slot[i].last_pick[k] = ~link & last & (slot == SlotBits'(k));
-        end
-      end
-    end
-
     always_ff @(posedge clk_i) begin
       if (r1_advance_i) begin
-        r2_move_o <= r1_move_on_load;
+        r2_move_o <= r1_move_i;
       end
     end
   end else begin : gen_no_move_state
@@ -65,6 +42,35 @@ module rmr_rename_r2_state
 
     logic unused_move;
     assign unused_move = ^r1_move_i;
+  end
+
+  // SLOTS OF THE BYPASS
+  // The bypassed load and the moves through it are decoded on the way in, because the offers of
+  // R2 and their ports read them first.
+  logic [W-1:0] here_next;
+  logic [W-1:0] through_next;
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      here_next[i]    = Cfg.MemByp & r1_byp_i.elim & (r1_byp_i.slot == SlotBits'(i));
+      through_next[i] = Cfg.MovElim & Cfg.MemByp & r1_move_i.slot[i].elim
+                      & r1_move_i.slot[i].on_load & r1_byp_i.elim;
+    end
+  end
+
+  if (Cfg.MemByp) begin : gen_here_state
+    always_ff @(posedge clk_i) begin
+      if (r1_advance_i) begin
+        r2_here_o    <= here_next;
+        r2_through_o <= through_next;
+      end
+    end
+  end else begin : gen_no_here_state
+    assign r2_here_o    = '0;
+    assign r2_through_o = '0;
+
+    logic unused_here;
+    assign unused_here = ^{here_next, through_next};
   end
 
   // BYPASS STATE
@@ -91,8 +97,6 @@ module rmr_rename_r2_state
     end
     r1_byp_picked.pick_map = ~r1_byp_i.value.link & ~r1_byp_i.value.last & ~r1_byp_i.last_value;
   end
-
-  assign r2_byp_next_o = r1_advance_i ? r1_byp_picked : r2_byp_o;
 
   if (Cfg.MemByp) begin : gen_byp_state
     always_ff @(posedge clk_i) begin
