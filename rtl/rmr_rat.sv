@@ -206,8 +206,8 @@ module rmr_rat
   } train_req_t;
 
   // NETS
-  decode_req_t                                     r1_group;
-  dec_slot_t   [             W-1:0]                r1_dec;
+  decode_req_t                                     load_group;
+  dec_slot_t   [             W-1:0]                load_dec;
 
   logic        [         Ports-1:0]                map_read_fp;
   logic        [         Ports-1:0][ ArchBits-1:0] map_read_arch;
@@ -223,14 +223,14 @@ module rmr_rat
   logic        [     CountBits-1:0]                int_window_count;
   logic                                            pop;
   logic        [     CountBits-1:0]                int_pops;
-  logic        [     CountBits-1:0]                int_pop_extra;
-  logic        [     CountBits-1:0]                int_snap_pops;
+  logic        [             W-1:0]                int_pop_extra;
+  logic        [             W-1:0]                int_snap_pops;
   logic        [ FreeCountBits-1:0]                int_free_count;
   logic        [             W-1:0][ PregBits-1:0] fp_window;
   logic        [     CountBits-1:0]                fp_window_count;
   logic        [     CountBits-1:0]                fp_pops;
-  logic        [     CountBits-1:0]                fp_pop_extra;
-  logic        [     CountBits-1:0]                fp_snap_pops;
+  logic        [             W-1:0]                fp_pop_extra;
+  logic        [             W-1:0]                fp_snap_pops;
   logic        [ FreeCountBits-1:0]                fp_free_count;
 
   logic        [             W-1:0]                int_release_valid;
@@ -341,8 +341,8 @@ module rmr_rat
       .decode_req_t(decode_req_t),
       .dec_slot_t  (dec_slot_t)
   ) u_group_decode (
-      .group_i(r1_group),
-      .dec_o  (r1_dec)
+      .group_i(load_group),
+      .dec_o  (load_dec)
   );
 
   rmr_rename_pipe #(
@@ -374,8 +374,8 @@ module rmr_rat
       .pred_row_i         (pred_row),
       .prod_row_o         (prod_row),
       .prod_entry_i       (prod_entry),
-      .r1_group_o         (r1_group),
-      .r1_dec_i           (r1_dec),
+      .load_group_o       (load_group),
+      .load_dec_i         (load_dec),
       .map_read_fp_o      (map_read_fp),
       .map_read_arch_o    (map_read_arch),
       .map_read_preg_i    (map_read_preg),

@@ -45,8 +45,8 @@ module rmr_rename_pipe
     output logic       [     RowBits-1:0] prod_row_o,
     input  log_entry_t [           W-1:0] prod_entry_i,
 
-    output decode_req_t         r1_group_o,
-    input  dec_slot_t   [W-1:0] r1_dec_i,
+    output decode_req_t         load_group_o,  // the group R1 loads, to the decoder
+    input  dec_slot_t   [W-1:0] load_dec_i,
 
     output logic [Ports-1:0]               map_read_fp_o,
     output logic [Ports-1:0][ArchBits-1:0] map_read_arch_o,
@@ -74,13 +74,13 @@ module rmr_rename_pipe
     input  logic [CountBits-1:0]               int_window_count_i,
     output logic                               pop_o,
     output logic [CountBits-1:0]               int_pops_o,
-    output logic [CountBits-1:0]               int_pop_extra_o,
-    output logic [CountBits-1:0]               int_snap_pops_o,
+    output logic [        W-1:0]               int_pop_extra_o,  // thermometer
+    output logic [        W-1:0]               int_snap_pops_o,  // thermometer
     input  logic [        W-1:0][PregBits-1:0] fp_window_i,
     input  logic [CountBits-1:0]               fp_window_count_i,
     output logic [CountBits-1:0]               fp_pops_o,
-    output logic [CountBits-1:0]               fp_pop_extra_o,
-    output logic [CountBits-1:0]               fp_snap_pops_o,
+    output logic [        W-1:0]               fp_pop_extra_o,  // thermometer
+    output logic [        W-1:0]               fp_snap_pops_o,  // thermometer
 
     input  logic [Cfg.Snapshots-1:0] snap_free_i,
     output logic                     snap_capture_o,
@@ -210,6 +210,8 @@ module rmr_rename_pipe
   logic         r1_advance;
   decode_req_t  r1_q;
   decode_req_t  incoming;  // the group R1 loads
+  dec_slot_t    [W-1:0] r1_dec_q;
+  dec_slot_t    [W-1:0] r1_dec;
   stage_group_t r1_result;
   logic         r2_valid_q;
   logic         r2_complete;
@@ -242,7 +244,8 @@ module rmr_rename_pipe
       skid_q <= decode_req_i;
     end
     if (r1_load) begin
-      r1_q <= incoming;
+      r1_q     <= incoming;
+      r1_dec_q <= load_dec_i;
     end
   end
 
@@ -251,11 +254,16 @@ module rmr_rename_pipe
   assign decode_ready_o = decode_ready_q;
 
 
-  // R1 TO THE DECODER
+  // DECODE
+  // The group is decoded as R1 loads it and the decode is registered, so
+  // R1's chains start from flops. The decode is qualified by the valid bits
+  // of the slots and of R1.
+  assign load_group_o = incoming;
+
   always_comb begin
-    r1_group_o = r1_q;
+    r1_dec = r1_dec_q;
     for (int i = 0; i < W; i++) begin
-      r1_group_o.slot[i].valid = r1_valid_q & r1_q.slot[i].valid;
+      r1_dec[i].valid = r1_valid_q & r1_dec_q[i].valid;
     end
   end
 
@@ -267,7 +275,6 @@ module rmr_rename_pipe
   stage_move_t r2_move_q;
   stage_byp_t r1_byp;
   stage_byp_t r2_byp_q;
-  stage_byp_t r2_byp_next;  // the bypass R2 holds in the next cycle
   logic [W-1:0] r1_bypass;
   logic r1_take;  // the bypass is made, in whichever slot
   logic [W-1:0] r2_zero;  // p0 results of R2 that its move state does not show
@@ -280,9 +287,13 @@ module rmr_rename_pipe
   logic [W-1:0] r1_predicted;
   logic bypass_fits;
   logic r2_in_flight;
+  logic r2_flight_fail;
   logic [W-1:0][PregBits-1:0] store_data;  // rs2 of each slot of R2
   logic [W-1:0][PregBits-1:0] dest_preg;  // final register of the destination
   logic [W-1:0] byp_here;  // the bypass made in R1, one-hot
+  logic [W-1:0] byp_here_decoded;  // the same, decoded from the bypass state
+  logic [W-1:0] r2_here;
+  logic [W-1:0] r2_through;
   logic [PregBits-1:0] value_outside;  // value register not allocated in the group
   logic [PregBits-1:0] value_final;
   logic byp_zero;  // value register p0
@@ -307,7 +318,7 @@ module rmr_rename_pipe
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .group_i         (r1_q),
-      .dec_i           (r1_dec_i),
+      .dec_i           (r1_dec),
       .map_read_fp_o   (map_read_fp_o),
       .map_read_arch_o (map_read_arch_o),
       .map_read_preg_i (map_read_preg_i),
@@ -324,6 +335,7 @@ module rmr_rename_pipe
       .predicted_i     (r1_predicted),
       .bypass_i        (r1_bypass),
       .bypass_take_i   (r1_take),
+      .load_slot_i     (r1_byp.slot),
       .group_o         (r1_result),
       .move_o          (r1_move),
       .share_o         (r1_share)
@@ -350,7 +362,7 @@ module rmr_rename_pipe
         .lookup_load_o     (lookup_load_o),
         .lookup_pc_o       (lookup_pc_o),
         .lookup_history_o  (lookup_history_o),
-        .dec_i             (r1_dec_i),
+        .dec_i             (r1_dec),
         .value_link_i      (value_link),
         .value_last_i      (value_last),
         .value_slot_i      (value_slot),
@@ -374,7 +386,7 @@ module rmr_rename_pipe
         .bypass_o          (r1_bypass),
         .take_o            (r1_take),
         .r2_byp_i          (r2_byp_q),
-        .r2_byp_next_i     (r2_byp_next),
+        .r1_advance_i      (r1_advance),
         .rows_used_next_i  (rows_used_next_i),
         .commit_slot_next_i(commit_slot_next_i),
         .row_len_next_i    (row_len_next_i),
@@ -385,8 +397,9 @@ module rmr_rename_pipe
         .dest_preg_i       (dest_preg),
         .value_zero_early_i(value_zero_early),
         .r2_in_flight_o    (r2_in_flight),
+        .r2_flight_fail_o  (r2_flight_fail),
         .value_outside_o   (value_outside),
-        .byp_here_o        (byp_here),
+        .byp_here_o        (byp_here_decoded),
         .byp_zero_o        (byp_zero)
     );
   end else begin : gen_no_bypass
@@ -400,15 +413,16 @@ module rmr_rename_pipe
     assign r1_take          = 1'b0;
     assign r1_predicted     = '0;
     assign r2_in_flight     = 1'b1;
+    assign r2_flight_fail   = 1'b0;
     assign value_outside    = '0;
-    assign byp_here         = '0;
+    assign byp_here_decoded = '0;
     assign byp_zero         = 1'b0;
 
     logic unused_bypass;
     assign unused_bypass = ^{pred_valid_i, pred_confident_i, pred_info_i, prod_entry_i, value_link,
                              value_last, value_slot, value_map_preg, value_zero, bypass_fits, commit_row_i, commit_slot_i, row_len_i, mismatch_i,
                              store_data, value_final, rows_used_next_i, value_zero_early,
-                             commit_slot_next_i, row_len_next_i, r2_byp_next};
+                             commit_slot_next_i, row_len_next_i};
   end
 
   // R2 COMPLETION
@@ -472,8 +486,9 @@ module rmr_rename_pipe
       .r1_byp_i     (r1_byp),
       .r1_share_i   (r1_share),
       .r2_move_o    (r2_move_q),
+      .r2_here_o    (r2_here),
+      .r2_through_o (r2_through),
       .r2_byp_o     (r2_byp_q),
-      .r2_byp_next_o(r2_byp_next),
       .r2_share_o   (r2_share_q)
   );
 
@@ -490,14 +505,11 @@ module rmr_rename_pipe
   logic [W-1:0] share_slot_new;  // the share names a register its group allocates
   logic [W-1:0][Operands-1:0][PregBits-1:0] operand_preg;
 
-  assign flight_fail = Cfg.MemByp & r2_valid_q & r2_byp_q.elim & r2_byp_q.outside & ~r2_in_flight;
+  assign flight_fail = Cfg.MemByp & r2_flight_fail;
   assign flight_declined = {W{flight_fail}} & (byp_here | through);
 
-  always_comb begin
-    for (int i = 0; i < W; i++) begin
-      through[i] = Cfg.MovElim & r2_move_q.slot[i].elim & r2_move_q.slot[i].on_load & r2_byp_q.elim;
-    end
-  end
+  assign byp_here = r2_here;
+  assign through  = r2_through;
 
   always_comb begin
     for (int i = 0; i < W; i++) begin
@@ -648,18 +660,15 @@ module rmr_rename_pipe
     end
   end
 
-  // The base counts are registered and the declines add to them late
-  function automatic logic [CountBits-1:0] count_ones(logic [W-1:0] bits);
-    logic [CountBits-1:0] count;
-    count = '0;
-    for (int k = 0; k < W; k++) begin
-      count = count + CountBits'(bits[k]);
-    end
-    return count;
-  endfunction
-
+  // POPS
+  // The declines settle late, so the extra pops and the snapshot pops leave
+  // as thermometers (bit k for more than k pops) from a sort of the slots.
   logic [W-1:0] fp_slot;
   logic [W-1:0] to_branch;  // slots up to the snapshot's branch
+  logic [W-1:0] int_extra;  // declined shares of each class
+  logic [W-1:0] fp_extra;
+  logic [W-1:0] int_snap_takes;  // registers taken up to the branch
+  logic [W-1:0] fp_snap_takes;
 
   always_comb begin
     for (int i = 0; i < W; i++) begin
@@ -671,8 +680,10 @@ module rmr_rename_pipe
   assign pop_o           = r2_complete;
   assign int_pops_o      = r2_int_pops_q;
   assign fp_pops_o       = r2_fp_pops_q;
-  assign int_pop_extra_o = count_ones(declined & ~fp_slot);
-  assign fp_pop_extra_o  = count_ones(declined & fp_slot);
+  assign int_extra       = declined & ~fp_slot;
+  assign fp_extra        = declined & fp_slot;
+  assign int_pop_extra_o = W'(rmr_sort_ones(RmrSortBits'(int_extra), W));
+  assign fp_pop_extra_o  = W'(rmr_sort_ones(RmrSortBits'(fp_extra), W));
 
   // LOG ROW
   assign log_alloc_o     = r2_complete;
@@ -723,8 +734,10 @@ module rmr_rename_pipe
   assign snap_capture_slot_o = r2_q.snap_slot;
 
   // Pops up to the branch, declined shares included
-  assign int_snap_pops_o     = count_ones(takes & ~fp_slot & to_branch);
-  assign fp_snap_pops_o      = count_ones(takes & fp_slot & to_branch);
+  assign int_snap_takes      = takes & ~fp_slot & to_branch;
+  assign fp_snap_takes       = takes & fp_slot & to_branch;
+  assign int_snap_pops_o     = W'(rmr_sort_ones(RmrSortBits'(int_snap_takes), W));
+  assign fp_snap_pops_o      = W'(rmr_sort_ones(RmrSortBits'(fp_snap_takes), W));
 
   // FINAL OUTCOME
   logic [W-1:0] elim_final;
@@ -828,14 +841,43 @@ module rmr_rename_pipe
 
   a_pops_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !pop_o || (int_pops_o + int_pop_extra_o <= int_window_count_i
-               && fp_pops_o + fp_pop_extra_o <= fp_window_count_i))
+    !pop_o || (32'(int_pops_o) + $countones(int_pop_extra_o) <= 32'(int_window_count_i)
+               && 32'(fp_pops_o) + $countones(fp_pop_extra_o) <= 32'(fp_window_count_i)))
   else $error("pops beyond the free-list window");
+
+  logic [W-1:0] r2_move_elim;
+  logic [W-1:0] r2_move_on_load;
+
+  always_comb begin
+    for (int i = 0; i < W; i++) begin
+      r2_move_elim[i]    = r2_move_q.slot[i].elim;
+      r2_move_on_load[i] = r2_move_q.slot[i].on_load;
+    end
+  end
+
+  a_flight_fail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flight_fail == (Cfg.MemByp & r2_valid_q & r2_byp_q.elim & r2_byp_q.outside & ~r2_in_flight))
+  else $error("registered flight failure differs from the flight test");
+
+  a_bypass_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r2_valid_q |-> byp_here == byp_here_decoded
+    && through == ({W{Cfg.MovElim & Cfg.MemByp & r2_byp_q.elim}} & r2_move_elim & r2_move_on_load))
+  else $error("registered slots of the bypass differ from its state");
+
+  a_extra_pops_sorted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r2_valid_q |-> int_pop_extra_o == W'((1 << $countones(declined & ~fp_slot)) - 1)
+    && fp_pop_extra_o == W'((1 << $countones(declined & fp_slot)) - 1)
+    && int_snap_pops_o == W'((1 << $countones(takes & ~fp_slot & to_branch)) - 1)
+    && fp_snap_pops_o == W'((1 << $countones(takes & fp_slot & to_branch)) - 1))
+  else $error("extra or snapshot pops differ from their slots");
 
   a_takes_cover_pops :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r2_valid_q |-> int_pops_o + int_pop_extra_o <= r2_q.int_takes
-                   && fp_pops_o + fp_pop_extra_o <= r2_q.fp_takes)
+    r2_valid_q |-> 32'(int_pops_o) + $countones(int_pop_extra_o) <= 32'(r2_q.int_takes)
+                   && 32'(fp_pops_o) + $countones(fp_pop_extra_o) <= 32'(r2_q.fp_takes))
   else $error("declines take more registers than the stall counted");
 
   a_capture_id_free :
