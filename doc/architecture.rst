@@ -28,9 +28,9 @@ Units
    * - ``rmr_group_decode``
      - nothing
      - register fields and classes, moves, zero idioms, memory kinds,
-       branches, RAW and WAW links in the group
+       branches, RAW and WAW links of the group that R1 loads
    * - ``rmr_rename_pipe``
-     - skid buffer, R1, R2, last-group register
+     - skid buffer, R1 with its decode, R2, last-group register
      - stalls, R1 forwarding pointers, destination assignment, operand
        select, log row, snapshot capture request
    * - ``rmr_map_table``
@@ -69,8 +69,10 @@ Units
      - R2 register select: every allocation's register for each count of
        declines below it, picked late by the declines
    * - ``rmr_rename_r2_state``
-     - R2 move, bypass and share state
-     - root and value selects decoded on the way into R2
+     - R2 move, bypass and share state, the bypassed load and the moves
+       through it
+     - value selects of the bypass, the bypassed load and the moves through
+       it decoded on the way into R2
    * - ``rmr_rename_share_ports``
      - nothing
      - port fields and registers, ports that meet on one register, the
@@ -98,7 +100,7 @@ Block diagram
 ::
 
    decode ──► skid ──► R1 ──────────────► R2 ──────────► dispatch reg ──► dispatch
-                      │ decode, links     │ assign, select
+                      │ chains, ports     │ assign, select
                       │ map reads ◄───────┤ map write, capture
                       │                   │ pops ◄──── free lists ◄── releases
                       │                   └ log row write ──► rename log
@@ -116,12 +118,15 @@ Pipeline
    * - Accept
      - The group goes into R1, or into the skid buffer when R1 cannot
        advance. ``decode_ready_o`` is a flop that is high when the skid
-       buffer will be empty and no recovery is in progress.
+       buffer will be empty and no recovery is in progress. The group that
+       R1 loads, from the skid buffer or the port, is decoded on the way
+       in (fields, classes, moves, in-group RAW and WAW links), and R1
+       registers the decode beside the group.
    * - R1
-     - Decode. In-group RAW and WAW links. 24 map reads (rs1, rs2, rs3 and
-       the old destination per slot). For every operand not produced in the
-       group, a pointer to the youngest writer in the group completing R2
-       this cycle, if any.
+     - 24 map reads (rs1, rs2, rs3 and the old destination per slot). For
+       every operand not produced in the group, a pointer to the youngest
+       writer in the group completing R2 this cycle, if any. Move chains,
+       root numbers and ports, and the bypass decision.
    * - R2
      - Destinations from the free-list windows in slot order. One select
        per operand among this group's new registers, the last group's
@@ -160,16 +165,27 @@ are shifted by the base count into twelve source flops, and the extra count
 is registered beside them. The window is taken from these flops by the
 registered count at the start of the next cycle, so the late count steers
 only the head, the window count and the bank rows, whose next values are
-formed for every extra count ahead. The pop itself also comes late, and
-selects between the popped and held values last. Only positions below the
+formed for every extra count ahead. The extra count comes as a
+thermometer, sorted from the declined slots, whose edge selects. A bank
+that advances its row at some count also does at every larger one, so its
+row advances straight from the thermometer bit of the first such count.
+The pop itself also comes late, and selects between the popped and held
+values last. The window and the bank rows compare the free count only with
+counts up to 12, so they read it clipped at 13, which is formed from the
+row and bank differences of the head and tail and not from the full
+distance. Only positions below the
 free count at the start of the cycle are valid, so a register released at
 the end of cycle t is in the window from t + 2. A head restore, return or
 copy empties the window, and the next cycle reads from the new head.
 
 Releases are packed in lane order from the tail, one to a bank, so each bank
-takes at most one write a cycle. The committed head advances by the
+takes at most one write a cycle. The valid lanes below each lane are counted
+as a thermometer, whose edge and the tail's bank pick the lane's bank
+without an adder. The committed head advances by the
 allocations of committed µops. Twelve head snapshots hold the head after
-the branch's allocations, each on its own gated clock.
+the branch's allocations, each on its own gated clock. The allocations up to
+the branch also come as a thermometer, whose edge selects the captured head
+among the head offsets.
 
 Rename log and rows
 -------------------
@@ -321,6 +337,11 @@ shares of the load's root are never cut. The bypass decision is the last
 result of R1, so the root numbers, the cuts, the eliminated moves and the
 allocation counts and ranks are formed from the moves alone for a taken
 and for a dropped bypass, and the decision selects one of each at the end.
+So are the moves at which a chain stops and, for each move, the one-hot
+selects of its root (a slot of the group or of the last group) and whether
+the root is the load, which R2 reads first. The fit of the bypass tests
+for K first shares of roots below the load by a sort of their slots, not
+by their count.
 
 R2 forms each port's register with one select, like an operand, from the
 slot of the port's first share. Roots with different pointers can still
@@ -331,7 +352,10 @@ both reach. R2 compares the early registers of all ports pairwise, and a
 port that names the register of a lower live port joins the lowest such
 port. Its shares rank after those of the target and of the joining ports
 below it, so each slot's rank is shifted by the counts below it, and the
-target offers the sum. The snapshot and bypass ranks go to the buffer as
+target offers the sum. The shares of every set of lower ports are counted
+ahead from the registered ports, by a sort of their slots, so the joins
+only pick the set of lower ports at the same target and shift the slot's
+own rank by its count. The snapshot and bypass ranks go to the buffer as
 masks over the joined order, and the buffer keeps the accepted ranks that
 a mask holds. A register allocated by the group has one early name,
 whichever root reaches it, and distinct slots have distinct early names,
@@ -361,7 +385,7 @@ declines pick one late, so a declined move takes a register in slot order
 in the same cycle, the later allocations of its class move up by one, and
 an operand whose chain passed a declined move reads the youngest such
 move's register. The pops are the early count plus the declines, which the
-free lists take through a late one-hot select. The register stall reserves
+free lists take as a thermometer. The register stall reserves
 one register for each share, each bypassed load and each move that reads
 it, unless it is eliminated onto integer p0, so the window always covers
 the declines.
@@ -558,8 +582,12 @@ slot has the wrong kind or class, or is no longer in flight as seen in R1.
 R2 makes the flight test again in each cycle it holds the group, for every
 bypass from an earlier group, a bypass of p0 included. The test is made a
 cycle ahead, on the next commit position, rows in flight and row lengths
-of the rename log, and registered, so the offers leave flops. An assertion
-compares it with the test on the state of the cycle.
+of the rename log, and registered, so the offers leave flops. It is made
+for both bypasses that R2 can hold next, its own and R1's, and the advance
+of R1 selects between them last. The failure of the test, with R2's next
+valid bit, is registered as well, and so are the bypassed load and the
+moves through it, decoded on the way into R2. An assertion compares each
+with the test and the state of the cycle.
 
 The rename log keeps, for each row, the provider, its confidence, the
 distance, and a mismatch mark that is set on the first group after a bypass
@@ -741,7 +769,7 @@ lower bounds.
        age sweeps, hashes and write selects
      - 147
      - 147
-     - 154
+     - 153
      - 100
    * - Sharing buffer
      - 32 entries and their counters and bypass bits, 12 snapshots of
@@ -749,7 +777,7 @@ lower bounds.
        retire lanes, trim and zombie release
      - 2,921
      - 2,520
-     - 2,821
+     - 2,849
      - 1,100
    * - Rename log
      - a wide-memory bit per slot, lookup fields and share flag per row,
@@ -757,7 +785,7 @@ lower bounds.
        memory-kind read port
      - 872
      - 860
-     - 885
+     - 895
      - 330
    * - Rename pipeline
      - bypass in R1 and R2, move chains, root ports in R1 and R2, the late
@@ -765,7 +793,7 @@ lower bounds.
        skid buffer
      - 911
      - 770 or more
-     - 1,035
+     - 1,073
      - 300
    * - Commit map
      - the choice of load and store at acceptance, and their slots,
@@ -773,19 +801,19 @@ lower bounds.
        sequence row held through C1, C2 and the request register
      - 260
      - 258
-     - 162
+     - 167
      - 70
    * - Map table
      - nothing beyond the plain build
      - 252
      - 31
-     - 23
+     - 32
      - 30
    * - Recovery
      - the exception share walk and the walk's grouping by register
      - 59
      - 59 or more
-     - 130
+     - 127
      - 18
 
 With 194 µm² in units without a budget (mostly the free lists' late pop
@@ -803,17 +831,19 @@ committed counters and the trim that only commits drive, about 895 µm²
 Four root ports take 288 µm² more than two, and the walk's use of them
 111 µm².
 
-As built, the features add 6,155 µm² (with 235 µm² in units without a
-budget), and the default build is 19,515 µm², 1.461 times the plain build's
-13,360 µm² (``make synth``). The six retire lanes of the buffer, which a
+As built, the features add 6,261 µm² (with 255 µm² in units without a
+budget), and the default build is 19,617 µm², 1.469 times the plain build's
+13,356 µm² (``make synth``). The six retire lanes of the buffer, which a
 trim of every committed sharer needs, take about 235 µm² of that. Against
-the Before figures the RTL saves 213 µm² on the parts with a budget, where
+the Before figures the RTL saves 128 µm² on the parts with a budget, where
 the estimate promised about 780. The ports that join on one register, the
 snapshot and bypass rank masks, the port register selects and the walk's
 grouping cost more than the estimate allowed, the predictor's age sweep and
-the log's memory-kind read port add to their parts, and synthesis upsizes
-the pipeline on the failing R2 paths. The miss is listed in the known
-issues against the requirement's figure.
+the log's memory-kind read port add to their parts. With the timing
+restructures of R1, R2 and the free lists of release 1.3 the default build
+grew by 102 µm² over release 1.2, 59 µm² of it in the pipeline, and the
+plain build shrank by 4 µm². The miss is listed in the known issues
+against the requirement's figure.
 
 Gated snapshot clocks
 ---------------------

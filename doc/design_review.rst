@@ -51,7 +51,19 @@ a pop with declines and four new registers with three entries free. The review f
 no fault in the block's rules and worked eleven cases through them, among
 them a p0 bypass from a load itself bypassed to p0, a p0 bypass whose
 producer leaves flight while its group waits in R2, and six roots around
-a bypassed load. The table keeps
+a bypassed load. The timing restructures of release 1.3 decode the group as R1 loads
+it, take the late pop counts of the free lists as thermometers, clip the
+free count at 13, form R1's chain stops and move selects for both bypass
+outcomes, rank shares at their targets from counts of sets of lower ports
+made ahead, and register the flight failure and the bypass slots. They
+keep every cycle at the ports, and were reviewed from the architecture
+note and the change to the RTL against the release before (TR-5). The
+review found no fault in the logic. It ran the free list and the share
+ports against their earlier forms in lockstep (200,000 random cycles in
+each of five list sizes, and 300,000 random port vectors, about 31,000 of
+them with two or more joins), ran the sort on every input of up to eight
+bits, and worked R1's two outcomes, the flight test across stalls and
+kills, and the builds without a feature through by hand. The table keeps
 each finding with
 its fix and the test or run that covers it. A finding whose part is not
 built in this release names the test that the test plan holds for it.
@@ -799,4 +811,11 @@ built in this release names the test that the test plan holds for it.
        lower ports that hold new registers.
      - documentation
      - The text states the rule over every such set.
+     - none needed
+   * - TR-5
+     - The architecture's table of units still had the R2 state decode
+       the root selects of the moves, which R1 now forms.
+     - documentation
+     - The table names the value selects, the bypassed load and the moves
+       through it.
      - none needed

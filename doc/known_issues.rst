@@ -40,9 +40,9 @@ Checks not built or outside CI
   were proved equal and M06 found different on that build again, and the
   default and bypass builds were not run again for these rows. M31 has
   since left the table with the window registers it mutated.
-- ``make formal`` runs the three costliest proofs outside CI, in 32
-  minutes on three jobs on a loaded machine on the RTL of release 1.2, most
-  of it in ``shared_counts_fp``. CI runs ``make formal-ci``, the cover run
+- ``make formal`` runs the three costliest proofs outside CI, in 39
+  minutes on three jobs beside the mutant runs on the RTL of release 1.3,
+  most of it in ``shared_counts_fp``. CI runs ``make formal-ci``, the cover run
   and the other proofs (see the README).
 - ``make coverage`` measures the default and plain builds only. Left
   unreached are the arm of the free list's pointer distance for two
@@ -60,7 +60,7 @@ Checks not built or outside CI
 - The plain build's coverage figure rests on 31 listed exclusions, most of
   them logic of the features that build leaves out, the share ports and
   the exception share walk's row search among them. Without them it is
-  88.5% of lines and 81.2% of branches (``make coverage``).
+  88.9% of lines and 81.5% of branches (``make coverage``).
 - The planted fault P10 (a zombie released again and again) is no longer
   caught by its first run, ``bypass_recovery_store_reload``, which makes no
   zombie since the sharing datapath changed. Of the harness runs, only
@@ -96,21 +96,23 @@ Targets missed
   trim. A decline costs no cycle, so the rename rate is not affected:
   ``throughput_move_loop`` renames 6.000 µops a cycle with 1,474 moves
   eliminated, in both builds with move elimination.
-- Area ratio. The default build (move elimination and bypass) is 1.461
-  times the plain build in ``make synth`` of release 1.2 (19,515 against
-  13,360 µm²), against at most 1.2. The commit side's six retire lanes
+- Area ratio. The default build (move elimination and bypass) is 1.469
+  times the plain build in ``make synth`` of release 1.3 (19,617 against
+  13,356 µm²), against at most 1.2. The commit side's six retire lanes
   take about 235 µm² of the sharing buffer. Two rounds of area work were
   made, the second of which replaced the rename-side slot ports of the sharing buffer by root ports
   and removed the pre-decline and the hints. The architecture's area
   budget splits the 2,660 µm² that the target allows by part, and every
-  part but the RAM macros and the map table is over its budget. Against the
-  plain build the default build adds the sharing buffer (2,821 against
-  1,100 µm²), the predictor's logic (154 against 100), the rename log (885
+  part but the RAM macros is over its budget. Against the
+  plain build the default build adds the sharing buffer (2,849 against
+  1,100 µm²), the predictor's logic (153 against 100), the rename log (895
   against 330), the pipeline's bypass, share port, chain and decline logic
-  (1,035 against 300), the commit map's training request (162 against 70),
-  the map table (23 against 30), recovery with the walk's grouping by
-  register (130 against 18) and the free lists' late pop select, deferred
-  window shift and decode (233 against none). Of the buffer synthesized
+  (1,073 against 300), the commit map's training request (167 against 70),
+  the map table (32 against 30), recovery with the walk's grouping by
+  register (127 against 18) and the free lists' late pop select, deferred
+  window shift and decode (255 against none). The timing restructures of
+  release 1.3 added 102 µm² to the default build, 59 µm² of it in the
+  pipeline. Of the buffer synthesized
   alone in release 1.0, the snapshots took about 895 µm² and the six
   commit lanes with the counters and trim they drive about 895 µm², which
   leaves no room for the 1,100 µm² budget however the rename side is
@@ -119,33 +121,6 @@ Targets missed
   flags, with their write enables and read selects. The commit map's is
   mostly the six slots' PC and address fields held through C1 and the two
   request registers, which keep training in the cycle after C2.
-- Timing of the default build. ``make synth`` of release 1.2 gives
-  -90.8 ps at the slow corner, on a path of 44 cells from R1's register
-  through the bypass decision into R2's move state, which no stage group
-  names. Two stage groups miss as well: ``r1`` -41.2 ps, and ``r2``,
-  ``r2_assign`` and ``r2_free_lists`` -38.5 ps (into the FP free list's
-  bank rows). The others meet: ``r2_log`` +22.1, ``r2_map`` +27.6,
-  ``r1_forward`` +79.1, ``recovery_intake`` +126.6, ``r1_map_read``
-  +149.3, ``c2`` +176.6, ``r2_dispatch`` +241.5, ``recovery_walk``
-  +449.8. Release 1.0 gave -68.7 ps with every stage group met, and
-  release 1.1 -167.1 ps. The synthesis estimate with wires, clock tree and
-  port buffers gives +3.1 ps. Synthesis sizes the logic against that
-  estimate and trades every picosecond it leaves for area, so the slacks
-  before repair follow the draw of the gates as much as the depth of the
-  logic. Drawn again (``make synth SYN_SEED=1``, ``2`` and ``3``), the
-  worst slack of release 1.2 is -125, -178 and -82 ps, with ``r1`` at -24,
-  +50 and -20 and ``r2`` at -102, -114 and -6; that of release 1.1 is
-  -101, -190 and -154 ps, and that of release 1.0 -106, -6 and -119 ps.
-  This release removed the path from R2's assignment into R1's bypass
-  flags, took the bypass decision off R1's numbers, cuts and counts, sent
-  the walk's unshare ports from registers (``recovery_walk`` from -124.7
-  to +449.8 ps and +358 to +415 ps in the other draws), and took the count
-  after the buffer's match and the late shift of the free-list windows off
-  the R2 paths (over the four draws ``r2`` -65 ps on average, against
-  -132 ps without that change). The worst paths left run through R1's move
-  chains and root numbering, and from R2's declines through the
-  assignment into registers that fan out to every row of the rename log
-  and the map snapshots. Layout meets 400 MHz (``make pnr``, README).
 - ``bypass_recovery_store_reload`` dispatches 2,442 bypassed loads and
   recovers 35 mismatch flushes, against 2,533 and 37 on the release before
   the root ports (``make test``). The run injects random mispredicts and
@@ -159,6 +134,23 @@ Targets missed
 
 Weaknesses
 ----------
+
+- The default build meets the clock in ``make synth`` of release 1.3
+  (+7.1 ps before layout, README), but only in the draw of the gates that
+  ``make synth`` uses. Synthesis sizes the logic against its own estimate
+  of wires, clock tree and port buffers, which gives +5.0 ps, and trades
+  the time that estimate leaves for area, so the slacks before repair
+  follow the draw as much as the depth of the logic. The other draws
+  (``make synth SYN_SEED=1`` to ``7``) give -41.6, -2.9, -70.4, -77.2,
+  -5.5, -35.5 and -11.0 ps, a mean of -29.6 ps over the eight draws,
+  where release 1.2 gave -90.8, -125, -178 and -82 ps over its first four
+  and release 1.0 -68.7, -106, -6 and -119 ps. The paths that miss in
+  those draws run from R2's registers through the share ports, the
+  buffer's match and the declines into the map snapshots, the buffer's
+  tags and snapshot counters and the free lists' rows, from R1's decode
+  register through the bypass decision into R2's bypass state, and in one
+  draw through the recovery's share walk. Every stage group meets in the
+  draw of ``make synth``. Layout meets 400 MHz (``make pnr``, README).
 
 - Bypass weakness found by the review of its plan: a reload of a
   loop-invariant value chains every bypass onto one register, which
@@ -235,18 +227,12 @@ Weaknesses
   partitions were proved, none differed, and each partition of the decline
   outputs took about a quarter of an hour. The test, coverage and formal runs
   above ran on the split RTL.
-- The coverage builds of ``make coverage`` warn of a combinational loop
-  (UNOPTFLAT) through R1's vectors ``over``, ``load_dropped`` and
-  ``eliminated``. The builds of ``make test`` do not, nor does ``make
-  lint``, and the elaboration check finds no loop: each bit depends only on
-  bits of older slots, which Verilator cannot tell apart once line coverage
-  points sit between them. Splitting the three vectors by Verilator's
-  configuration file did not help, because their bit ranges are indexed by
-  loop variables. The coverage model settles the loop by iteration, which
-  costs run time only.
 - M32 and M33 now apply the same fault, because the mutant script finds a
   moved line by its text and both texts resolve to one reset line of the
-  free list. M51 and M64 do the same on one operand select line of R2.
+  free list. M51 and M64 do the same on one operand select line of R2,
+  and M01 and M15 on the clear of the window count when the head jumps,
+  where M01 was drawn on the head's own jump, which lines added above it
+  in release 1.3 moved further from its recorded line.
   The draw also keeps out only the recorded line numbers of
   existing rows, so it can offer a line that an older row mutates at a
   moved number.
