@@ -216,7 +216,7 @@ Weaknesses
 - In an earlier run of ``.ci/run``, the builds of the commit training
   testbench and of ``dv/unit/idle_unknown`` ran past the build time-out of
   ten minutes on a machine shared with other jobs. The time-out is now half
-  an hour, and the run of this release passed with it in 13 minutes.
+  an hour, and the run of this release passed with it in 19 minutes.
 - The sharing buffer's unit testbench does not check the buffer's answers
   on a joining port, which the pipeline never reads and neither the
   interface specification nor the architecture defines.

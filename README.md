@@ -141,21 +141,21 @@ that gave way to a store in the same bank of the store distance table, 42
 requests in the reset sweep, 18 writes lost to the age sweep's clears and
 none to the first lookup after a mismatch.
 
-The proofs of the register invariants on the RTL of release 1.2, each
+The proofs of the register invariants on the RTL of release 1.3, each
 bounded from reset on the formal build (two wide, two ROB rows, two-bit
 counters, one share port), with the solver time of each task as its make
-target reports it, on three jobs. `make formal` took 32 min 15 s beside the
-layout and the mutant runs, and `make formal-ci` 9 min 47 s in the CI run
-below, beside the other lanes.
+target reports it, on three jobs. `make formal` took 39 min 0 s beside the
+mutant runs, and `make formal-ci` 13 min 35 s in the CI run below, beside
+the other lanes.
 
 | Task | Kind | Depth | Target | Result | Time |
 |---|---|---|---|---|---|
-| `free_or_mapped_int` | bmc | 11 | `make formal-ci` | pass | 8:09 |
-| `free_or_mapped_fp_high` | bmc | 11 | `make formal-ci` | pass | 6:59 |
-| `alloc_unmapped` | bmc | 11 | `make formal-ci` | pass | 3:10 |
-| `drain_lists` | bmc | 11 | `make formal-ci` | pass | 0:20 |
-| `drain_buffer` | bmc | 12 | `make formal-ci` | pass | 6:00 |
-| `reach` | cover | 13 | `make formal-ci` | every cover reached, the features by step 10 | 0:46 |
+| `free_or_mapped_int` | bmc | 11 | `make formal-ci` | pass | 12:12 |
+| `free_or_mapped_fp_high` | bmc | 11 | `make formal-ci` | pass | 9:24 |
+| `alloc_unmapped` | bmc | 11 | `make formal-ci` | pass | 3:31 |
+| `drain_lists` | bmc | 11 | `make formal-ci` | pass | 1:13 |
+| `drain_buffer` | bmc | 12 | `make formal-ci` | pass | 8:05 |
+| `reach` | cover | 13 | `make formal-ci` | every cover reached, the features by step 10 | 1:11 |
 | `free_or_mapped_fp_low` | bmc | 11 | `make formal` | pass | 19:23 |
 | `shared_counts_int` | bmc | 11 | `make formal` | pass | 13:27 |
 | `shared_counts_fp` | bmc | 11 | `make formal` | pass | 38:50 |
@@ -214,11 +214,11 @@ the cores:
 runs the rest. Each check writes its own log, and a lane's logs are
 printed when the lane ends. The run closes with a table of the checks and their times and a line
 `checks: N passed, N failed`, and it fails when any check fails or runs
-past 90 minutes. On a clean clone of release 1.2 with an empty HOME it
-passed all seven checks (the programs and the six) in 14 min 2 s of wall
-clock on eight cores: test 11 min 0 s (312 of 317 pass, the 5 others
-listed), coverage 14 min 0 s, formal-ci 9 min 47 s, mutants 11 min 50 s
-(57 rows killed) and lint 2 min 41 s.
+past 90 minutes. On a clean clone of release 1.3 with an empty HOME it
+passed all seven checks (the programs and the six) in 18 min 36 s of wall
+clock on eight cores: test 15 min 12 s (312 of 317 pass, the 5 others
+listed), coverage 18 min 33 s, formal-ci 13 min 36 s, mutants 16 min 12 s
+(57 rows killed) and lint 3 min 15 s.
 
 ## Layout
 
